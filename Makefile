@@ -43,7 +43,7 @@ mutants:
 formal:
 	@mkdir -p build/formal
 	cd formal && sby -f -j 3 --prefix ../build/formal/corr corr.sby
-	@for task in channel_once one_generation dump_order; do \
+	@for task in channel_once one_generation dump_spacing dump_order; do \
 	  grep -qx "PASS.*" build/formal/corr_$$task/status || { echo "formal: $$task did not pass"; exit 1; }; \
 	  echo "formal: $$task $$(cat build/formal/corr_$$task/status)"; \
 	done

@@ -73,12 +73,26 @@ module chp_corr_dump_invariant_checker
     end
   end
 
+  // Count a channel's dump in its register and in the output stage
+  logic tracked_ok;
+
+  always_comb begin
+    tracked_ok = 1'b1;
+    for (int channel = 0; channel < NumChannels; channel++) begin
+      if (outstanding[channel] != count_t'(full[channel])
+          + count_t'(out_valid && int'(out_payload.channel) == channel)) begin
+        tracked_ok = 1'b0;
+      end
+    end
+  end
+
   // Only the channel of the output dump is needed
   logic unused;
   assign unused = ^out_payload;
 
   // Dumps stay in order, and each is consumed before its channel's next one
   dump_consumed_in_order: assert property (@(posedge clk) disable iff (rst) dumps_ok);
+  dump_held_once: assert property (@(posedge clk) disable iff (rst) tracked_ok);
 
 endmodule
 

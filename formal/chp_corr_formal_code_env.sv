@@ -13,7 +13,8 @@ module chp_corr_formal_code_env
   input logic       do_start,
   input logic       wrap,
   input logic       boundary,
-  input logic [SlotsPerSlice-1:0] start_hit,
+  input logic       start_hit,
+  input logic [1:0] next_slot,
   input logic [SlotsPerSlice-1:0] start_pending
 );
 
@@ -39,8 +40,13 @@ module chp_corr_formal_code_env
 
   code_period_bound: assume property (@(posedge clk) rst || wrap_ok);
 
-  // A start sample matches only while the slot has a start pending
-  start_hit_pending: assume property (@(posedge clk) rst || (start_hit & ~start_pending) == '0);
+  // A start sample matches only if the slot had a start pending in the cycle of the compare, one
+  // cycle ahead of its processing cycle
+  logic pending_at_compare;
+
+  always_ff @(posedge clk) pending_at_compare <= start_pending[next_slot];
+
+  start_hit_pending: assume property (@(posedge clk) rst || !start_hit || pending_at_compare);
 
 endmodule
 
@@ -53,5 +59,6 @@ bind chp_corr_slice chp_corr_formal_code_env code_env (
   .wrap(wrap),
   .boundary(boundary),
   .start_hit(start_hit),
+  .next_slot(next_slot),
   .start_pending(start_pending)
 );

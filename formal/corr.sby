@@ -1,17 +1,23 @@
 [tasks]
 channel_once
 one_generation
+dump_spacing
 dump_order
 
 [options]
 mode prove
 timeout 480
+dump_spacing: depth 3
+dump_order: depth 3
 
 [engines]
-abc pdr
+channel_once: abc pdr
+one_generation: abc pdr
+dump_spacing: smtbmc yices
+dump_order: smtbmc yices
 
 [script]
-read_slang --top chp_corr_formal chp_pkg.sv chp_regs_pkg.sv chp_sample_if.sv chp_time_if.sv chp_cfg_if.sv chp_commit_if.sv chp_rate_if.sv chp_stream_if.sv chp_csr_if.sv chp_corr_slot_invariant_checker.sv chp_corr_dump_invariant_checker.sv chp_corr_formal_env.sv chp_corr_formal_code_env.sv chp_corr_formal.sv chp_corr_pkg.sv chp_corr_code.sv chp_corr_weight.sv chp_corr_pick.sv chp_corr_datapath.sv chp_corr_slice.sv chp_corr_slots.sv chp_ram_1p.sv chp_corr_collector.sv chp_corr_events.sv chp_corr_latch.sv chp_corr_csr.sv chp_corr.sv 
+read_slang --top chp_corr_formal chp_pkg.sv chp_regs_pkg.sv chp_sample_if.sv chp_time_if.sv chp_cfg_if.sv chp_commit_if.sv chp_rate_if.sv chp_stream_if.sv chp_csr_if.sv chp_corr_slot_invariant_checker.sv chp_corr_dump_invariant_checker.sv chp_corr_dump_spacing_checker.sv chp_corr_dump_drain_checker.sv chp_corr_formal_env.sv chp_corr_formal_code_env.sv chp_corr_formal.sv chp_corr_pkg.sv chp_corr_code.sv chp_corr_weight.sv chp_corr_pick.sv chp_corr_datapath.sv chp_corr_slice.sv chp_corr_slots.sv chp_ram_1p.sv chp_corr_collector.sv chp_corr_events.sv chp_corr_latch.sv chp_corr_csr.sv chp_corr.sv 
 prep -top chp_corr_formal
 flatten
 
@@ -23,10 +29,19 @@ cutpoint w:*slice_unit.chip_carry w:*slice_unit.wrap
 channel_once: chformal -assume -remove c:*code_period_bound
 one_generation: chformal -assume -remove c:*code_period_bound
 
-# Keep one invariant per task
-channel_once: chformal -assert -remove c:*dump_under_one_generation c:*dump_consumed_in_order
-one_generation: chformal -assert -remove c:*sample_reaches_channel_once c:*dump_consumed_in_order
-dump_order: chformal -assert -remove c:*sample_reaches_channel_once c:*dump_under_one_generation
+# Split the order proof in two. dump_spacing proves how far apart a channel's dumps leave its slice,
+# and dump_order takes that as given at the collector, with the dumps themselves cut free.
+channel_once: chformal -assume -remove c:*dump_spacing_assumed
+one_generation: chformal -assume -remove c:*dump_spacing_assumed
+dump_spacing: chformal -assume -remove c:*dump_spacing_assumed
+dump_order: cutpoint w:*slice_unit.dump_valid w:*slice_unit.flush_valid
+
+# Keep one invariant per task. The two order tasks prove a conjunction of the invariant and the
+# lemmas that make it inductive, as one property, because abc pdr proves each property on its own.
+channel_once: chformal -assert -remove c:*dump_under_one_generation c:*dump_consumed_in_order c:*dump_held_once c:*dump_spacing c:*dump_order_inductive
+one_generation: chformal -assert -remove c:*sample_reaches_channel_once c:*dump_consumed_in_order c:*dump_held_once c:*dump_spacing c:*dump_order_inductive
+dump_spacing: chformal -assert -remove c:*sample_reaches_channel_once c:*dump_under_one_generation c:*dump_consumed_in_order c:*dump_held_once c:*dump_order_inductive
+dump_order: chformal -assert -remove c:*sample_reaches_channel_once c:*dump_under_one_generation c:*dump_consumed_in_order c:*dump_held_once c:*dump_spacing
 
 # Drop logic that reaches no property
 memory_map
@@ -50,6 +65,8 @@ stat
 ../rtl/if/chp_csr_if.sv
 ../formal/chp_corr_slot_invariant_checker.sv
 ../formal/chp_corr_dump_invariant_checker.sv
+../formal/chp_corr_dump_spacing_checker.sv
+../formal/chp_corr_dump_drain_checker.sv
 ../formal/chp_corr_formal_env.sv
 ../formal/chp_corr_formal_code_env.sv
 ../formal/chp_corr_formal.sv

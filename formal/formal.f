@@ -11,6 +11,8 @@ rtl/common/chp_ram_1p.sv
 -f rtl/corr/corr.f
 formal/chp_corr_slot_invariant_checker.sv
 formal/chp_corr_dump_invariant_checker.sv
+formal/chp_corr_dump_spacing_checker.sv
+formal/chp_corr_dump_drain_checker.sv
 formal/chp_corr_formal_env.sv
 formal/chp_corr_formal_code_env.sv
 formal/chp_corr_formal.sv
