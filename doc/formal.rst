@@ -4,7 +4,7 @@ Formal proofs
 The correlator array rests on three invariants, and SymbiYosys proves each of them on a small
 array: ``chp_corr`` with one slice (four channels) and one antenna. You run every proof with
 ``make formal``. The target fails when a proof fails, times out or ends undecided, so it passes only
-when every task reports ``PASS``.
+when every task reports ``PASS``. The CI run calls it as ``make formal``.
 
 The same properties are written as concurrent assertions in two bound checkers, so every simulation
 that compiles ``rtl/chp_checkers.f`` checks them at the array size it builds.
@@ -27,12 +27,16 @@ Properties
      - ``dump_under_one_generation``
      - Every sample accumulated into a dump was processed under the generation that the dump
        carries, so each dump is computed under one configuration.
+   * - ``dump_spacing``
+     - ``dump_spacing``
+     - Two dumps of one channel leave its slice at least 188 cycles apart (47 samples at the
+       closest tick spacing).
    * - ``dump_order``
-     - ``dump_consumed_in_order``
+     - ``dump_order_inductive``
      - A channel's dump register takes a new dump only after the channel's previous dump has been
        accepted on ``dumps`` (at the latest in the same cycle), and only a dump that is outstanding
        is accepted. Dumps therefore leave in the order they were produced, none is lost and none is
-       duplicated.
+       duplicated. This is ``dump_consumed_in_order`` together with its lemmas.
 
 The checkers count per slot in shadow registers, so each property is one boolean expression over
 registered state, as the proof flow requires.
@@ -43,12 +47,28 @@ registered state, as the proof flow requires.
    * - Checker
      - Bound into
      - Assertions
+     - Simulation
    * - ``formal/chp_corr_slot_invariant_checker.sv``
      - ``chp_corr_slice``
      - ``sample_reaches_channel_once``, ``dump_under_one_generation``
+     - yes
    * - ``formal/chp_corr_dump_invariant_checker.sv``
      - ``chp_corr``
-     - ``dump_consumed_in_order``
+     - ``dump_consumed_in_order``, ``dump_held_once``
+     - yes
+   * - ``formal/chp_corr_dump_spacing_checker.sv``
+     - ``chp_corr_slice``
+     - ``dump_spacing``
+     - no
+   * - ``formal/chp_corr_dump_drain_checker.sv``
+     - ``chp_corr``
+     - ``dump_order_inductive``
+     - no
+
+``dump_held_once`` states that a channel's outstanding dump count equals its full dump register
+plus its dump in the output stage. The two checkers that simulation does not compile rest on the
+proof environment (a 48-chip code period and a consumer that is ready once in every 32 cycles),
+which a simulation at full size does not keep to.
 
 A slave slot of the dual build takes its master's sample without running itself. The checker
 counts that cycle as the slot's visit and bounds only the slot's own processing when it is idle.
@@ -91,8 +111,8 @@ and reset are otherwise unconstrained, and reset may be asserted in any cycle. T
 no reset, so the proofs start in reset from any contents.
 
 The code period of 48 chips is the small-size budget. Four channels whose dumps complete on the same
-sample leave through the output register at one dump per 32 cycles, so a channel's next dump must be
-at least about 130 cycles, or 33 samples at the closest tick spacing, behind its last one.
+sample leave through the output register at one dump per 33 cycles or faster, so a channel's next
+dump must come at least about 130 cycles behind its last one. The code period gives 188.
 
 Abstractions
 ------------
@@ -106,17 +126,61 @@ behaviour:
 - the code epoch compare (``wrap``), so a code epoch can fall on any sample.
 
 Logic that reaches no assertion (the mixers, multipliers, accumulators and carrier NCO) is then
-removed. ``channel_once`` and ``one_generation`` hold for any code epoch pattern. For
-``dump_order`` the bound checker ``chp_corr_formal_code_env`` keeps the code epochs of a slot at
-least 47 samples apart (``code_period_bound``), which a 48-chip code period guarantees because a chip
-advances at most once a sample. The code NCO itself is not part of this proof. The same checker lets
-a start sample match only while the slot has a start pending (``start_hit_pending``), as the array's
-own compare does, in every task.
+removed. ``channel_once`` and ``one_generation`` hold for any code epoch pattern. The bound checker
+``chp_corr_formal_code_env`` adds two assumptions:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assumption
+     - Rule
+     - Tasks
+   * - ``code_period_bound``
+     - The code epochs of a slot are at least 47 processed samples apart, and none falls on a start
+       sample. A 48-chip code period guarantees this because a chip advances at most once a sample.
+       The code NCO itself is not part of the proof.
+     - ``dump_spacing``, ``dump_order``
+   * - ``start_hit_pending``
+     - A start sample matches only if the slot had a start pending in the cycle of the compare,
+       which runs one cycle ahead of the slot's processing cycle, as the array's own compare does.
+     - all
+
+Splitting the order proof
+-------------------------
+
+The order invariant is not inductive on its own. A state in which a dump has just entered its
+register looks the same whether the channel's next code epoch is one sample or 47 samples away, and
+the first dump of a channel comes at least 188 cycles after its start, far deeper than a bounded
+search reaches in the whole array. The proof is therefore split in two, and each half carries the
+lemmas that make it inductive.
+
+``dump_spacing`` proves, in the whole array, that every dump of a slot leaves the slice at least
+188 cycles after the slot's previous one (or is its first since reset). Its lemmas relate, per
+slot, the cycles since the last code epoch to the processed samples counted by
+``code_period_bound``, place each slot's processing cycle in the tick window, and follow a code
+epoch through the three datapath stages to ``dump_valid``. The checker restates the tick spacing on
+its own counter (``slice_tick_spacing``), which follows the same ticks from the same reset as
+``tick_spacing`` and adds no constraint.
+
+``dump_order`` cuts the slices' ``dump_valid`` and ``flush_valid`` free and assumes the spacing at
+the collector (``dump_spacing_assumed``), which is exactly the statement ``dump_spacing`` proves
+about the same signal. The spacing proof does not rely on the collector, so the argument is not
+circular. Its lemmas bound the time that every stored dump still needs. A dump in the output stage
+leaves within 32 cycles, less the cycles that ``dumps.ready`` has already been low, and every pick
+of the round-robin takes at most 34 cycles. A channel at round-robin distance d from the channel last
+served therefore leaves within the output stage's remainder plus 34·d cycles, and every dump is
+accepted at most 168 cycles after it was produced, which is less than 188. The bound is kept as
+``DrainBound`` in the checker, and elaboration stops if it does not fit within the spacing.
+
+Both halves are proved by k-induction at depth 3 with ``smtbmc`` and ``yices``, which is an
+unbounded proof. ``abc pdr`` also proves ``dump_order`` alone, in about two minutes, but proves each
+assertion separately and so cannot use the lemmas, which is why each half is written as one
+assertion that joins the invariant and its lemmas.
 
 Results
 -------
 
-Each task runs ``abc pdr`` with a limit of 480 seconds, and the three run in parallel.
+``make formal`` runs the four tasks with ``sby -j 3``. Each task has a limit of 480 seconds.
 
 .. list-table::
    :header-rows: 1
@@ -130,33 +194,32 @@ Each task runs ``abc pdr`` with a limit of 480 seconds, and the three run in par
      - ``abc pdr``
      - Unbounded
      - Pass
-     - 13 s (``make formal``)
+     - 27 s (``make formal``)
    * - ``one_generation``
      - ``abc pdr``
      - Unbounded
      - Pass
-     - 60 s (``make formal``)
+     - 55 s (``make formal``)
+   * - ``dump_spacing``
+     - ``smtbmc yices``, k-induction
+     - Unbounded (induction depth 3)
+     - Pass
+     - 20 s (``make formal``)
    * - ``dump_order``
-     - ``abc pdr``
-     - Unbounded
-     - Undecided, time-out at frame 156
-     - 480 s limit (``make formal``)
+     - ``smtbmc yices``, k-induction
+     - Unbounded (induction depth 3)
+     - Pass
+     - 42 s (``make formal``)
 
-``make formal`` takes about 8 minutes in all and fails, because ``dump_order`` ends undecided.
-Reaching frame 156 means that no counterexample of up to 156 cycles exists, but that is no
-proof, so the task stays a failure until ``abc pdr`` decides it or the property is split into
-inductive steps. The proof is deep because the first dump of a channel already comes at least 47
-samples, or 188 cycles, after its start, and the second one as much later. Bounded runs of
-``dump_order`` outside ``make formal`` reached 44 cycles (``smtbmc`` with ``yices``) and 52 cycles
-(``abc bmc3``) in about four minutes, far short of one dump. Until the task passes, the invariant is
-checked only in simulation, by ``dump_consumed_in_order`` and the correlator's own
-``no_dump_overrun`` and ``dump_order``.
+The whole target took 56 s of wall time on a shared eight-core machine. Most of each task's time is
+spent reading and preparing the design, and the induction steps of the two order tasks take about a
+second each.
 
 Planted faults
 --------------
 
-Three deliberate test bugs, each applied to a copy of one RTL file and never to the product, show
-whether the proofs can fail:
+Deliberate test bugs, each applied to a copy of one RTL file and never to the product, show that the
+proofs can fail:
 
 .. list-table::
    :header-rows: 1
@@ -166,17 +229,24 @@ whether the proofs can fail:
      - Task
      - Outcome
    * - ``chp_corr.sv``
-     - The slot sequence stops after slot 2, so slot 3 never gets a processing cycle
+     - The slot sequence of the slice stops after slot 2, so slot 3 never gets a processing cycle
      - ``channel_once``
-     - Fails at step 7
+     - Fails at step 12
    * - ``chp_corr_slice.sv``
      - A commit switches the generation on any processed sample instead of at a code epoch
      - ``one_generation``
-     - Fails at step 18
+     - Fails at step 28
    * - ``chp_corr_collector.sv``
      - The output register keeps its dump after ``dumps.ready``, so the dump is delivered twice
      - ``dump_order``
-     - Not found within the limit, for the depth reason given above
+     - The induction step fails at depth 3, so the task ends undecided and ``make formal`` fails.
+       A bounded run at depth 12 shows the trace, failing at step 5.
+   * - ``chp_corr_datapath.sv``
+     - A code epoch raises ``dump_valid`` in two consecutive cycles
+     - ``dump_spacing``
+     - The induction step fails at depth 3, so the task ends undecided and ``make formal`` fails.
+       No trace is shown, because the first dump comes at least 188 cycles after a start and
+       ``abc pdr`` reached frame 132 in 500 seconds without one.
 
 ``sample_reaches_channel_once`` counts the slot cycles of each tick as well as the processing
 cycles, because a slot that never gets a cycle never starts, and its running state alone would then
