@@ -39,13 +39,14 @@ jitter:
 mutants:
 	bash scripts/mutants.sh run
 
-# Prove the correlator invariants, one task each, failing on any fail, time-out or unknown result
+# Prove the correlator invariants and the snapshot ownership, failing on any fail, time-out or unknown result
 formal:
 	@mkdir -p build/formal
 	cd formal && sby -f -j 3 --prefix ../build/formal/corr corr.sby
-	@for task in channel_once one_generation dump_spacing dump_order; do \
-	  grep -qx "PASS.*" build/formal/corr_$$task/status || { echo "formal: $$task did not pass"; exit 1; }; \
-	  echo "formal: $$task $$(cat build/formal/corr_$$task/status)"; \
+	cd formal && sby -f --prefix ../build/formal/snapshot snapshot.sby
+	@for task in corr_channel_once corr_one_generation corr_dump_spacing corr_dump_order snapshot_owner; do \
+	  grep -qx "PASS.*" build/formal/$$task/status || { echo "formal: $$task did not pass"; exit 1; }; \
+	  echo "formal: $$task $$(cat build/formal/$$task/status)"; \
 	done
 
 # Standard cells of the FFT alone at full size, outside CI

@@ -2,9 +2,10 @@ Formal proofs
 =============
 
 The correlator array rests on three invariants, and SymbiYosys proves each of them on a small
-array: ``chp_corr`` with one slice (four channels) and one antenna. You run every proof with
-``make formal``. The target fails when a proof fails, times out or ends undecided, so it passes only
-when every task reports ``PASS``. The CI run calls it as ``make formal``.
+array: ``chp_corr`` with one slice (four channels) and one antenna. A fifth task proves that the
+snapshot memory has one owner at a time. You run every proof with ``make formal``. The target fails
+when a proof fails, times out or ends undecided, so it passes only when every task reports ``PASS``.
+The CI run calls it as ``make formal``.
 
 The same properties are written as concurrent assertions in two bound checkers, so every simulation
 that compiles ``rtl/chp_checkers.f`` checks them at the array size it builds.
@@ -180,7 +181,8 @@ assertion that joins the invariant and its lemmas.
 Results
 -------
 
-``make formal`` runs the four tasks with ``sby -j 3``. Each task has a limit of 480 seconds.
+``make formal`` runs the four correlator tasks with ``sby -j 3`` and then the snapshot task. Each
+task has a limit of 480 seconds.
 
 .. list-table::
    :header-rows: 1
@@ -215,6 +217,47 @@ The whole target took 56 s of wall time on a shared eight-core machine. Most of 
 spent reading and preparing the design, and the induction steps of the two order tasks take about a
 second each.
 
+Snapshot ownership
+------------------
+
+``formal/snapshot.sby`` proves two properties of ``chp_snapshot`` with 20 samples (three words)
+and one antenna. The checker ``formal/chp_snapshot_owner_checker.sv`` is bound into
+``chp_snapshot`` and listed in ``rtl/chp_checkers.f``, so every simulation that compiles that list
+checks the same assertions.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Assertion
+     - Property
+   * - ``owner``
+     - ``snapshot_one_owner``
+     - Capture writes, engine reads and export reads never share a cycle. The engine is granted only
+       while it owns the memory (Search, or a Capture it asked for), the export port is active only
+       while Export owns it, and a capture write follows a cycle owned by Capture. The memory passes
+       from one owner to another only through Free, except that a capture for the engine passes
+       directly to its search.
+   * - ``owner``
+     - ``snapshot_released``
+     - The memory is Free in the cycle after any of these: the snapshot soft reset during a capture
+       started from the register window, the engine dropping ``acquire`` while it owns the memory,
+       the snapshot soft reset before the DMA has taken an export, and ``done`` or ``error`` of an
+       export the DMA has taken.
+
+Every input of the memory is free, and reset may be asserted in any cycle. The harness
+``chp_snapshot_formal`` starts in reset. ``chp_snapshot_formal_env`` adds one rule for the
+acquisition engine (``engine_reads_after_capture``): it does not read while ``capturing`` is high
+or in the cycle after it falls. The rule is needed because the last word of a capture is written in
+the cycle after ``capturing`` falls, and a read in that cycle meets the write on the single port.
+Without the rule the proof fails at step 5 with exactly that collision. The acquisition engine's
+own control waits several cycles after ``capturing`` falls, and the rule is stated in the engine
+port section of ``doc/snapshot.rst``. The acquisition soft reset reaches this proof only as
+``acquire`` falling, so the engine's part of that release is not proved here.
+
+The task is proved by k-induction at depth 4 with ``smtbmc`` and ``yices`` (unbounded) in about
+2 seconds of proof after the design is read.
+
 Planted faults
 --------------
 
@@ -247,6 +290,11 @@ proofs can fail:
      - The induction step fails at depth 3, so the task ends undecided and ``make formal`` fails.
        No trace is shown, because the first dump comes at least 188 cycles after a start and
        ``abc pdr`` reached frame 132 in 500 seconds without one.
+
+Three faults in copies of ``chp_snapshot.sv`` make the ``owner`` task fail at depth 20: a capture
+command accepted while another owner holds the memory (``snapshot_one_owner``, step 4), a window
+capture that the snapshot soft reset does not free (``snapshot_released``, step 4), and export reads
+that no longer check the owner (``snapshot_one_owner``).
 
 ``sample_reaches_channel_once`` counts the slot cycles of each tick as well as the processing
 cycles, because a slot that never gets a cycle never starts, and its running state alone would then

@@ -227,7 +227,9 @@ when ``acquire`` rises, ``granted`` rises in the next cycle and stays high until
 ``capturing`` is high, and then Search. If the memory is busy, ``refused`` pulses for one cycle and
 the engine must drop ``acquire`` before it asks again. While ``granted`` is high the engine reads a
 word by setting ``request`` with the word ``address``, and ``response`` and ``data`` follow exactly two
-cycles later. ``length`` and ``start_time`` give the last completed capture.
+cycles later. The engine must not set ``request`` while ``capturing`` is high or in the cycle after it
+falls, because the last word of the capture is written in that cycle and a read would get no
+response. ``length`` and ``start_time`` give the last completed capture.
 
 Tests
 -----

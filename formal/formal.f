@@ -16,3 +16,6 @@ formal/chp_corr_dump_drain_checker.sv
 formal/chp_corr_formal_env.sv
 formal/chp_corr_formal_code_env.sv
 formal/chp_corr_formal.sv
+formal/chp_snapshot_owner_checker.sv
+formal/chp_snapshot_formal_env.sv
+formal/chp_snapshot_formal.sv

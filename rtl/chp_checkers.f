@@ -18,3 +18,4 @@ formal/chp_corr_dump_invariant_checker.sv
 rtl/acq/chp_acq_fft_checker.sv
 rtl/acq/chp_acq_checker.sv
 rtl/snapshot/chp_snapshot_checker.sv
+formal/chp_snapshot_owner_checker.sv
