@@ -212,6 +212,11 @@ task has a limit of 480 seconds.
      - Unbounded (induction depth 3)
      - Pass
      - 42 s (``make formal``)
+   * - ``owner`` (snapshot)
+     - ``smtbmc yices``, k-induction
+     - Unbounded (induction depth 4)
+     - Pass
+     - 1 s (``make formal``)
 
 The whole target took 56 s of wall time on a shared eight-core machine. Most of each task's time is
 spent reading and preparing the design, and the induction steps of the two order tasks take about a

@@ -13,18 +13,18 @@ module chp_corr_dump_drain_checker
     localparam int unsigned DumpSpacing   = TickSpacing * (MinCodeLength - 1),
     localparam int unsigned AgeWidth      = 8
 ) (
-    input logic                         clk,
-    input logic                         rst,
-    input logic  [  NumSlices-1:0]      dump_valid,
-    input logic  [  NumSlices-1:0][1:0] dump_slot,
-    input logic  [NumChannels-1:0]      full,
-    input dump_t [NumChannels-1:0]      registers,
-    input logic  [ IndexWidth-1:0]      last_served,
-    input logic                         out_valid,
-    input dump_t                        out_payload,
-    input logic  [  WaitWidth-1:0]      ready_wait,
-    input logic                         dumps_ok,
-    input logic                         tracked_ok
+    input logic                            clk,
+    input logic                            rst,
+    input logic     [  NumSlices-1:0]      dump_valid,
+    input logic     [  NumSlices-1:0][1:0] dump_slot,
+    input logic     [NumChannels-1:0]      full,
+    input dump_t    [NumChannels-1:0]      registers,
+    input logic     [ IndexWidth-1:0]      last_served,
+    input logic                            out_valid,
+    input channel_t                        out_channel,
+    input logic     [  WaitWidth-1:0]      ready_wait,
+    input logic                            dumps_ok,
+    input logic                            tracked_ok
 );
 
   typedef logic [AgeWidth-1:0] age_t;
@@ -50,10 +50,11 @@ module chp_corr_dump_drain_checker
     end else begin
       for (int slice = 0; slice < NumSlices; slice++) begin
         for (int slot = 0; slot < SlotsPerSlice; slot++) begin
-          int channel;
-          channel = slice * SlotsPerSlice + slot;
-          if (dump_valid[slice] && int'(dump_slot[slice]) == slot) age[channel] <= age_t'(1);
-          else if (age[channel] != AgeMax) age[channel] <= age[channel] + 1'b1;
+          if (dump_valid[slice] && int'(dump_slot[slice]) == slot) begin
+            age[slice*SlotsPerSlice+slot] <= age_t'(1);
+          end else if (age[slice*SlotsPerSlice+slot] != AgeMax) begin
+            age[slice*SlotsPerSlice+slot] <= age[slice*SlotsPerSlice+slot] + 1'b1;
+          end
         end
       end
     end
@@ -84,7 +85,7 @@ module chp_corr_dump_drain_checker
 
   always_comb begin
     stage_left = out_valid ? bound_t'(ReadyWindow) - bound_t'(ready_wait) : '0;
-    stage_ok = !out_valid || (out_payload.channel == channel_t'(last_served)
+    stage_ok = !out_valid || (out_channel == channel_t'(last_served)
         && bound_t'(age[last_served]) + stage_left <= bound_t'(DrainBound - 1));
     registers_ok = 1'b1;
     drain_ok = 1'b1;
@@ -100,6 +101,10 @@ module chp_corr_dump_drain_checker
       end
     end
   end
+
+  // Only the channel of each stored dump is needed
+  logic unused;
+  assign unused = ^registers;
 
   // Prove the order invariant together with the drain bounds that make it inductive
   dump_order_inductive :
@@ -119,7 +124,7 @@ bind chp_corr chp_corr_dump_drain_checker #(
     .registers(collector.registers),
     .last_served(collector.last_served),
     .out_valid(dumps.valid),
-    .out_payload(dumps.payload),
+    .out_channel(dumps.payload.channel),
     .ready_wait(formal_env.ready_wait),
     .dumps_ok(dump_invariants.dumps_ok),
     .tracked_ok(dump_invariants.tracked_ok)
