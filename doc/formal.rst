@@ -68,8 +68,8 @@ registered state, as the proof flow requires.
 
 ``dump_held_once`` states that a channel's outstanding dump count equals its full dump register
 plus its dump in the output stage. The two checkers that simulation does not compile rest on the
-proof environment (a 48-chip code period and a consumer that is ready once in every 32 cycles),
-which a simulation at full size does not keep to.
+proof environment (a code period of at least 48 chips and a consumer that is ready once in every 32
+cycles), which the testbenches do not promise.
 
 A slave slot of the dual build takes its master's sample without running itself. The checker
 counts that cycle as the slot's visit and bounds only the slot's own processing when it is idle.
@@ -113,7 +113,7 @@ no reset, so the proofs start in reset from any contents.
 
 The code period of 48 chips is the small-size budget. Four channels whose dumps complete on the same
 sample leave through the output register at one dump per 33 cycles or faster, so a channel's next
-dump must come at least about 130 cycles behind its last one. The code period gives 188.
+dump must come at least about 130 cycles behind its last one. The code period gives 188 cycles.
 
 Abstractions
 ------------
@@ -174,9 +174,9 @@ accepted at most 168 cycles after it was produced, which is less than 188. The b
 ``DrainBound`` in the checker, and elaboration stops if it does not fit within the spacing.
 
 Both halves are proved by k-induction at depth 3 with ``smtbmc`` and ``yices``, which is an
-unbounded proof. ``abc pdr`` also proves ``dump_order`` alone, in about two minutes, but proves each
-assertion separately and so cannot use the lemmas, which is why each half is written as one
-assertion that joins the invariant and its lemmas.
+unbounded proof. Each half is written as one assertion that joins the invariant and its lemmas,
+because ``abc pdr`` treats every assertion as a property of its own and does not use one as a lemma
+for another. Written that way, ``dump_order`` is also proved by ``abc pdr``, in under four minutes.
 
 Results
 -------
