@@ -196,31 +196,31 @@ task has a limit of 480 seconds.
      - ``abc pdr``
      - Unbounded
      - Pass
-     - 27 s (``make formal``)
+     - 34 s (``make formal``)
    * - ``one_generation``
      - ``abc pdr``
      - Unbounded
      - Pass
-     - 55 s (``make formal``)
+     - 106 s (``make formal``)
    * - ``dump_spacing``
      - ``smtbmc yices``, k-induction
      - Unbounded (induction depth 3)
      - Pass
-     - 20 s (``make formal``)
+     - 39 s (``make formal``)
    * - ``dump_order``
      - ``smtbmc yices``, k-induction
      - Unbounded (induction depth 3)
      - Pass
-     - 42 s (``make formal``)
+     - 67 s (``make formal``)
    * - ``owner`` (snapshot)
      - ``smtbmc yices``, k-induction
      - Unbounded (induction depth 4)
      - Pass
-     - 1 s (``make formal``)
+     - 2 s (``make formal``)
 
-The whole target took 56 s of wall time on a shared eight-core machine. Most of each task's time is
-spent reading and preparing the design, and the induction steps of the two order tasks take about a
-second each.
+The whole target took 1 min 50 s of wall time on a shared eight-core machine at a load average of
+about 19, and 56 s in a quieter moment. Most of each task's time is spent reading and preparing the
+design, and the induction steps of the two order tasks take about a second each.
 
 Snapshot ownership
 ------------------

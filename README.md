@@ -112,7 +112,8 @@ Each figure names the make target that measured it. Targets are the requirements
 | Heading: pair phase-difference records against the model's value, dual build | equal | equal, every pair record in order; worst 0.0279 cycle from the signal's offset | `make test` (`heading_pairs`, `heading_pair_move`) |
 | Decoded navigation bits against the model's Viterbi decoder on the same soft symbols, top level | equal | equal on four channels from 30 to 40 dB-Hz, with two slips and one erased symbol (4 records, depth 1) | `make test` (`fec_bits`) |
 | Viterbi steps per second, traceback depth 64 (48 channels at 50 bps need 2,400) | 2,400 | 478,596 (171 cycles a step) | `make test` (`fec_throughput48`) |
-| Correlator invariants at one slice (`chp_corr`, four channels) | proved | all three proved unbounded (four tasks, 56 s) | `make formal` |
+| Correlator invariants at one slice (`chp_corr`, four channels) | proved | all three proved unbounded (four tasks) | `make formal` |
+| Snapshot memory with one owner at a time, freed by the owner's soft reset (`chp_snapshot`, 20 samples) | proved | proved unbounded; the whole target in 1 min 50 s on a loaded machine | `make formal` |
 | Mutants, one-line faults drawn across the units | every one killed, at most two waived | 40 rows: 37 killed, 2 waived as equivalent (rows 25 and 43) and 1 equivalent beyond the two waivers, listed as a known issue (row 49), in a full run on a fresh clone of this tree | `make mutants` |
 | Standard cells of the FFT alone (`chp_acq_fft`), 32,768 points | 25,000 (its share of 60,000 for `chp_acq`) | 85,949 | `make fft_area` |
 | Yosys time of the full-size synthesis (`chp_l5_top`, 12 slices) | 1 h | 49 min 34 s on four cores of a loaded machine | `make synth` |
