@@ -227,4 +227,4 @@ Known weaknesses:
   discriminators, and the lock detectors are smoothed variants of the standard ones (see
   `doc/tracking.rst`).
 - The code table in `dv/tests/cases` holds PRN 1 to 10 only.
-- `make formal` passes but is not part of CI yet, and neither is a coverage target.
+- `make formal` passes but is not part of CI yet.
