@@ -142,6 +142,19 @@ package ref_dma_pkg;
     bit in_soft_reset;
     int pre_reset[NumSources];
 
+    // Snapshot export: the next beat's address, the beats not yet seen in a burst, and the beats
+    // seen in order
+    bit export_running;
+    bit export_error;
+    longint export_stop_cycle;
+    logic [MasterAddrWidth-1:0] export_base;
+    logic [MasterAddrWidth-1:0] export_next;
+    int export_left;
+    int export_in_flight;
+    int export_bursts;
+    logic [63:0] export_beats[$];
+    int records_in_export;
+
     function new(string name = "dma");
       this.name = name;
       foreach (rings[ring]) rings[ring] = new();
@@ -171,6 +184,14 @@ package ref_dma_pkg;
       abort_drops = 0;
       in_flight.delete();
       in_soft_reset = 0;
+      export_running = 0;
+      export_error = 0;
+      export_stop_cycle = -1;
+      export_left = 0;
+      export_in_flight = 0;
+      export_bursts = 0;
+      export_beats.delete();
+      records_in_export = 0;
     endfunction
 
     static function bit per_channel(int source);
@@ -270,6 +291,7 @@ package ref_dma_pkg;
         // Valid only once the DMA is idle
         value = StatusReset;
         foreach (rings[ring]) value[ring] = rings[ring].stopped;
+        value[10] = export_error;
       end else if (offset == DmaIrqStatus) begin
         value = irq_status;
         foreach (rings[ring])
@@ -323,7 +345,12 @@ package ref_dma_pkg;
       ref_dma_ring target;
       int offset;
       burst.ring = -1;
+      if (export_running && export_left > 0 && burst.address == export_next) begin
+        observe_export(burst);
+        return;
+      end
       burst.records = (int'(burst.length) + 1) / BeatsPerRecord;
+      if (export_running && export_bursts > 0 && export_left > 0) records_in_export++;
 
       // Check the burst's shape
       if (!(burst.length inside {8'd7, 8'd15}) || burst.beats.size() != int'(burst.length) + 1)
@@ -404,6 +431,44 @@ package ref_dma_pkg;
       if (rings[ring].drops < DropLimit) rings[ring].drops++;
     endfunction
 
+    // The snapshot memory handed an export of a number of words at a host address to the DMA
+    function void start_export(logic [MasterAddrWidth-1:0] address, int words);
+      export_running = words > 0;
+      export_error = 0;
+      export_stop_cycle = -1;
+      export_base = {address[MasterAddrWidth-1:3], 3'd0};
+      export_next = export_base;
+      export_left = words;
+      export_bursts = 0;
+      export_beats.delete();
+      records_in_export = 0;
+    endfunction
+
+    // Beats of an export burst in address order, 16 a burst unless the export or the 4 KB page ends first
+    function void observe_export(ref_dma_burst burst);
+      int room = (PageBytes - int'(burst.address % PageBytes)) / 8;
+      int expected = export_left < 16 ? export_left : 16;
+      if (room < expected) expected = room;
+      burst.records = 0;
+      if (int'(burst.length) + 1 != expected || burst.beats.size() != int'(burst.length) + 1)
+        error($sformatf("export burst at %h has length %0d and %0d beats, expected %0d beats", burst.address,
+                        burst.length, burst.beats.size(), expected));
+      if (export_stop_cycle >= 0 && burst.address_cycle > export_stop_cycle + StopSlackCycles)
+        error($sformatf("export burst at %h at cycle %0d after its error at cycle %0d", burst.address,
+                        burst.address_cycle, export_stop_cycle));
+      foreach (burst.beats[beat]) export_beats.push_back(burst.beats[beat]);
+      export_next += MasterAddrWidth'(8 * burst.beats.size());
+      export_left -= burst.beats.size();
+      export_in_flight++;
+      export_bursts++;
+      in_flight.push_back(burst);
+    endfunction
+
+    // The export has ended once every beat was sent or an error stopped it, and every burst was answered
+    function bit export_done();
+      return export_in_flight == 0 && (export_left == 0 || export_error);
+    endfunction
+
     // Write responses return in issue order
     function void observe_response(logic [1:0] response, longint cycle);
       ref_dma_burst burst;
@@ -413,6 +478,15 @@ package ref_dma_pkg;
         return;
       end
       burst = in_flight.pop_front();
+      if (burst.ring < 0) begin
+        export_in_flight--;
+        if (response != 2'b00 && !export_error) begin
+          export_error = 1;
+          export_stop_cycle = cycle;
+        end
+        if (export_done()) export_running = 0;
+        return;
+      end
       target = rings[burst.ring];
       target.outstanding--;
       if (!target.enabled || target.stopped) return;
