@@ -79,6 +79,8 @@ class chp_dme_source;
   // Mean rate of pulse pairs, Poisson
   real pairs_per_second = 2700.0;
   bit enabled = 1;
+  // Antennas that receive the pulses
+  bit on_antenna[2] = '{1, 1};
   // Model sample numbers of the first pulse of each pair so far
   longint pair_starts[$];
   longint next_pair = -1;
@@ -262,7 +264,7 @@ class chp_fe_model;
       re += amplitude * (data * $cos(phase) - pilot * $sin(phase));
       im += amplitude * (data * $sin(phase) + pilot * $cos(phase));
     end
-    foreach (interferers[d]) interferers[d].add(sample, re, im);
+    foreach (interferers[d]) if (interferers[d].on_antenna[antenna_index]) interferers[d].add(sample, re, im);
   endfunction
 
   function void advance_oscillator();

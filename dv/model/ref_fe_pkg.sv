@@ -62,6 +62,7 @@ package ref_fe_pkg;
     int gain_checked;
     int blocks;
     int blanked;
+    int blanked_on[2];
     int errors;
     int gain_codes_seen[8];
 
@@ -229,6 +230,7 @@ package ref_fe_pkg;
         ticked[1] = blank ? 0 : int'($signed(leaving[3:0]));
         if (blank) begin
           blanked++;
+          blanked_on[a]++;
           window_blanked[a]++;
         end
 
