@@ -259,7 +259,7 @@ package chp_blanking_tests;
     if (model.errors > 0) chp_report::error(name, $sformatf("%0d front-end model mismatches", model.errors));
 
     // Export the capture and compare every byte, blanked samples stored as zero
-    bench.dma.enabled = 0;
+    bench.dma.model.start_export(ExportBase, (capture_length + 7) / 8);
     env.host.write_ok(snap_register(SnapExportAddrLo), ExportBase[31:0]);
     env.host.write_ok(snap_register(SnapExportAddrHi), 32'(ExportBase[39:32]));
     env.host.write_ok(snap_register(SnapExportFirst), 32'd0);
@@ -285,6 +285,12 @@ package chp_blanking_tests;
     end
     bench.info($sformatf("%0d exported samples checked, %0d blanked, %0d wrong", capture_length, expected_blanked,
                          mismatches));
+    bench.info($sformatf("export: %0d bursts and %0d beats on the master, %0d DMA model mismatches",
+                         bench.dma.model.export_bursts, bench.dma.model.export_beats.size(), bench.dma.errors()));
+    if (!bench.dma.model.export_done() || bench.dma.model.export_error)
+      chp_report::error(name, $sformatf("the DMA model holds the export open: %0d beats left, %0d bursts in flight",
+                                        bench.dma.model.export_left, bench.dma.model.export_in_flight));
+    if (bench.dma.errors() > 0) chp_report::error(name, $sformatf("%0d DMA mismatches", bench.dma.errors()));
   endtask
 
   task automatic run(chp_env env, string name, output bit found);

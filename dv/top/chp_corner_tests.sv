@@ -13,6 +13,9 @@ package chp_corner_tests;
   // One chip every eight samples, so a 10,230-chip code period lasts 81,840 samples (4 ms)
   localparam logic [31:0] SlowCodeRate = 32'h2000_0000;
   localparam int SlowPeriodSamples = 81_840;
+  localparam logic [39:0] ExportBase = 40'h20_0000_0000;
+  localparam int RingSlots = 32;
+  localparam int ServicePeriod = 3_000;
 
   // Count dump components of one channel that sit at either accumulator limit
   class saturation_monitor extends chp_subscriber;
@@ -52,16 +55,218 @@ package chp_corner_tests;
     endfunction
   endclass
 
+  // Traffic conditions that a corner test can add from its plusargs: AXI write backpressure,
+  // injected error responses and a hardware reset in mid-traffic
+  class traffic_options;
+    int ready_percent = -1;
+    int errors;
+    bit reset;
+    bit enabled;
+
+    function new();
+      if ($value$plusargs("memory_ready_percent=%d", ready_percent)) enabled = 1;
+      if ($value$plusargs("memory_errors=%d", errors)) enabled = 1;
+      if ($test$plusargs("reset_midtraffic")) begin
+        reset = 1;
+        enabled = 1;
+      end
+    endfunction
+
+    function void apply(chp_env env);
+      if (ready_percent < 0) return;
+      env.memory.awready_percent = ready_percent;
+      env.memory.wready_percent = ready_percent;
+      env.memory.max_latency = 40;
+    endfunction
+
+    function string image();
+      return $sformatf("write ready %0d %%, %0d error responses, reset in mid-traffic %0d",
+                       ready_percent < 0 ? 70 : ready_percent, errors, reset);
+    endfunction
+  endclass
+
+  // DMA register write, its response checked against the model
+  task automatic dma_write(chp_env env, chp_track_tests::chp_dma_scoreboard dma, string name, int offset,
+                           logic [31:0] data);
+    logic [1:0] response;
+    bit allowed = dma.model.write_allowed(offset, data);
+    env.host.write(WindowDma + 16'(offset), data, response);
+    if ((response == 2'b00) != allowed)
+      chp_report::error(name, $sformatf("DMA write 0x%03h = %h answered %0d, expected %s", offset, data, response,
+                                        allowed ? "OKAY" : "SLVERR"));
+    if (response == 2'b00) dma.model.write_register(offset, data);
+  endtask
+
+  // Restart every ring that an error response stopped: disable it, wait until it is not busy, enable it
+  task automatic restart_rings(chp_env env, chp_track_tests::chp_dma_scoreboard dma, string name);
+    logic [31:0] status;
+    logic [1:0] response;
+    for (int ring = 0; ring < ref_dma_pkg::NumRings; ring++) begin
+      int offset = ref_dma_pkg::RingRegisters + ring * ref_dma_pkg::RingStride + ref_dma_pkg::RingControl;
+      if (!dma.model.rings[ring].stopped) continue;
+      dma_write(env, dma, name, offset, 32'd0);
+      for (int poll = 0; ; poll++) begin
+        env.host.read(WindowDma + 16'(ref_dma_pkg::DmaStatus), status, response);
+        if (response == 2'b00 && !status[4+ring]) break;
+        if (poll == 400) begin
+          chp_report::error(name, $sformatf("ring %0d still busy after it was disabled, DMA_STATUS %h", ring, status));
+          break;
+        end
+        env.cycles(20);
+      end
+      dma_write(env, dma, name, offset, 32'd1);
+      chp_report::info(name, $sformatf("ring %0d stopped by an error response and restarted", ring));
+    end
+  endtask
+
+  // Record rings under the DMA scoreboard, for a bench without the tracking model
+  class ring_traffic;
+    chp_env env;
+    chp_track_tests::chp_dma_scoreboard dma;
+    string name;
+    bit service;
+    bit service_busy;
+
+    function new(chp_env env, string name);
+      this.env = env;
+      this.name = name;
+      dma = new(env);
+      env.subscribe(dma);
+      dma.start();
+    endfunction
+
+    task automatic write(int offset, logic [31:0] data);
+      dma_write(env, dma, name, offset, data);
+    endtask
+
+    task automatic check_register(int offset, string what);
+      logic [31:0] data;
+      logic [31:0] expected;
+      logic [1:0] response;
+      env.host.read(WindowDma + 16'(offset), data, response);
+      if (!dma.model.read_expected(offset, expected)) return;
+      if (response != 2'b00 || data != expected)
+        chp_report::error(name, $sformatf("%s: read %h resp %0d, expected %h", what, data, response, expected));
+    endtask
+
+    task automatic setup(int size);
+      for (int ring = 0; ring < ref_dma_pkg::NumRings; ring++) begin
+        int offset = ref_dma_pkg::RingRegisters + ring * ref_dma_pkg::RingStride;
+        write(offset + ref_dma_pkg::RingBaseLo, chp_track_tests::RingBase[ring][31:0]);
+        write(offset + ref_dma_pkg::RingBaseHi, 32'(chp_track_tests::RingBase[ring][39:32]));
+        write(offset + ref_dma_pkg::RingSize, 32'(size));
+        write(offset + ref_dma_pkg::RingControl, 32'd1);
+      end
+    endtask
+
+    // Consume the complete records of a ring, comparing each slot with the model
+    task automatic service_ring(int ring);
+      logic [31:0] write_index;
+      logic [1:0] response;
+      ref_dma_pkg::ref_dma_ring target = dma.model.rings[ring];
+      int offset = ref_dma_pkg::RingRegisters + ring * ref_dma_pkg::RingStride;
+      env.host.read(WindowDma + 16'(offset + ref_dma_pkg::RingWriteIndex), write_index, response);
+      if (response != 2'b00 || !target.enabled || target.size < 2) return;
+      for (int slot = target.read_index; slot != int'(write_index); slot = (slot + 1) % target.size) begin
+        record_t stored;
+        logic [39:0] address = target.base + 40'(slot * ref_dma_pkg::SlotBytes);
+        for (int beat = 0; beat < ref_dma_pkg::BeatsPerRecord; beat++)
+          stored[64*beat+:64] = env.memory.read64(address + 40'(8 * beat));
+        if (!target.slots.exists(slot) || stored != target.slots[slot])
+          chp_report::error(name, $sformatf("ring %0d slot %0d holds %s, not the record the model placed there",
+                                            ring, slot, ref_dma_pkg::record_image(stored)));
+      end
+      write(offset + ref_dma_pkg::RingReadIndex, write_index);
+    endtask
+
+    task automatic start_service(int period_cycles);
+      service = 1;
+      fork
+        while (service) begin
+          env.cycles(period_cycles);
+          service_busy = 1;
+          for (int ring = 0; ring < ref_dma_pkg::NumRings && service; ring++) service_ring(ring);
+          service_busy = 0;
+        end
+      join_none
+    endtask
+
+    task automatic stop_service();
+      service = 0;
+      while (service_busy) env.cycles(8);
+    endtask
+
+    // Counters, status and ring contents once the records have stopped
+    task automatic check();
+      logic [31:0] status;
+      logic [1:0] response;
+      for (int poll = 0; poll < 400; poll++) begin
+        env.host.read(WindowDma + 16'(ref_dma_pkg::DmaStatus), status, response);
+        if (response == 2'b00 && status[DmaStatusIdleBit]) break;
+        env.cycles(50);
+      end
+      if (!status[DmaStatusIdleBit]) chp_report::error(name, $sformatf("DMA not idle, status %h", status));
+      dma.model.settle();
+      check_register(ref_dma_pkg::DmaStatus, "DMA_STATUS");
+      check_register(ref_dma_pkg::DmaIrqStatus, "DMA_IRQ_STATUS");
+      check_register(ref_dma_pkg::DmaAbortDrops, "DMA_ABORT_DROPS");
+      for (int source = 0; source < ref_dma_pkg::NumSources; source++)
+        check_register(ref_dma_pkg::DmaSourceDrops + 4 * source, $sformatf("source %0d drops", source));
+      for (int ring = 0; ring < ref_dma_pkg::NumRings; ring++) begin
+        int offset = ref_dma_pkg::RingRegisters + ring * ref_dma_pkg::RingStride;
+        check_register(offset + ref_dma_pkg::RingWriteIndex, $sformatf("ring %0d write index", ring));
+        check_register(offset + ref_dma_pkg::RingDrops, $sformatf("ring %0d drops", ring));
+        service_ring(ring);
+      end
+      chp_report::info(name, $sformatf("DMA: %0d bursts, %0d records written, %0d error responses, %0d mismatches",
+                                        dma.bursts, dma.records_written, env.memory.errors_injected, dma.errors()));
+      if (dma.errors() > 0) chp_report::error(name, $sformatf("%0d DMA mismatches", dma.errors()));
+      if (dma.records_written == 0) chp_report::error(name, "no record reached a ring");
+    endtask
+  endclass
+
+  // Wait for a record burst on the write master, then a few cycles more, so that a reset cuts it off
+  task automatic wait_for_burst(chp_env env, chp_track_tests::chp_dma_scoreboard dma);
+    for (int waited = 0; dma.outstanding == 0; waited++) begin
+      if (waited == 20_000) begin
+        chp_report::error("test", "no burst on the write master to reset in");
+        return;
+      end
+      env.cycles(1);
+    end
+    env.cycles(chp_random::range(0, 24));
+  endtask
+
+  // Open-loop neighbours of a channel with dump records, all dumping on one sample
+  task automatic start_neighbours(corr_bench bench, int skip, rx_time_t start);
+    for (int c = 0; c < bench.env.num_channels; c++) begin
+      chp_channel_setup neighbour = new(chp_random::range(1, 10));
+      if (c == skip) continue;
+      neighbour.start_sample = start;
+      neighbour.carrier_freq = 32'($rtoi(real'(chp_random::range(-4000, 4000)) / SampleRateHz * 4294967296.0));
+      neighbour.epoch_init = 32'(chp_random::range(0, 999));
+      neighbour.integ_ctrl = page_reset_value(PageIntegCtrl) | (32'd1 << DumpRecordBit);
+      neighbour.write_page(bench.env.host, c);
+      bench.env.host.start(c);
+    end
+    chp_report::info("test", $sformatf("%0d neighbours with dump records start at sample %0d",
+                                       bench.env.num_channels - 1, start));
+  endtask
+
   // Accumulators of every tap driven into both saturation limits, dumps bit-exact
   task automatic test_corr_saturation(chp_env env);
     corr_bench bench = new(env);
     saturation_monitor monitor = new();
+    traffic_options traffic = new();
+    ring_traffic rings;
     chp_satellite tone = new(1);
     chp_channel_setup setup = new();
     int channel = chp_random::range(0, env.num_channels - 1);
     page_word_t generator_words[6] = '{PageXaTaps, PageXaInit, PageXbiTaps, PageXbiInit, PageXbqTaps, PageXbqInit};
     longint start;
     real phase;
+    logic [31:0] data;
+    logic [1:0] response;
 
     // Clear the satellite's chips and data, leaving a full-scale carrier signed by NH20 alone
     tone.i5_chips = new[CodeLength];
@@ -75,7 +280,35 @@ package chp_corner_tests;
     env.fe.add_satellite(tone);
     monitor.channel = channel;
     env.subscribe(monitor);
+    if (traffic.enabled) begin
+      rings = new(env, "test");
+      traffic.apply(env);
+      chp_report::info("test", traffic.image());
+    end
+
+    // Records in flight under backpressure when a hardware reset cuts them off
+    if (traffic.reset) begin
+      bench.begin_test();
+      rings.setup(RingSlots);
+      rings.start_service(ServicePeriod);
+      start = longint'(bench.now()) + 6_000;
+      start_neighbours(bench, channel, rx_time_t'(start));
+      bench.wait_sample(rx_time_t'(start + 2 * SamplesPerMs));
+      rings.stop_service();
+      wait_for_burst(env, rings.dma);
+      chp_report::info("test", $sformatf("hardware reset at sample %0d with %0d bursts outstanding", bench.now(),
+                                         rings.dma.outstanding));
+      env.hardware_reset();
+      env.host.read(RegId, data, response, 1);
+      chp_report::info("test", $sformatf("first access after the reset answered %0d", response));
+      monitor.dumps = 0;
+    end
+
     bench.begin_test();
+    if (traffic.enabled) begin
+      rings.setup(RingSlots);
+      rings.start_service(ServicePeriod);
+    end
 
     // Turn DC removal off, because it would follow a slow carrier
     env.host.write_ok(FeControl, 32'd0);
@@ -97,6 +330,7 @@ package chp_corner_tests;
     setup.epoch_init = $urandom;
     setup.spacing = chp_random::range(1, 17);
     setup.noise_delay = chp_random::range(0, 15);
+    if (traffic.enabled) setup.integ_ctrl |= 32'd1 << DumpRecordBit;
     setup.write_page(env.host, channel);
 
     // Load all-zero generators and taps, so every chip and every weight is +32
@@ -104,9 +338,32 @@ package chp_corner_tests;
     env.host.start(channel);
     chp_report::info("test", $sformatf("channel %0d started with constant chips, %0d samples a dump", channel,
                                        SlowPeriodSamples));
+    if (traffic.enabled) start_neighbours(bench, channel, rx_time_t'(start));
+    if (traffic.errors > 0) begin
+      bench.wait_sample(rx_time_t'(start + SamplesPerMs + 100));
+      chp_report::info("test", $sformatf("%0d error responses from sample %0d", traffic.errors, bench.now()));
+      env.memory.inject_errors(traffic.errors);
+      bench.wait_sample(rx_time_t'(start + 2 * SamplesPerMs + 100));
+      rings.stop_service();
+      restart_rings(env, rings.dma, "test");
+      rings.start_service(ServicePeriod);
+    end
 
-    bench.wait_dumps(2, 3 * SlowPeriodSamples * CyclesPerSample);
+    // Count the saturated channel's own dumps, since neighbours dump every millisecond
+    for (int waited = 0; monitor.dumps < 2; waited += 100) begin
+      if (waited >= 3 * SlowPeriodSamples * CyclesPerSample) begin
+        chp_report::error("test", $sformatf("only %0d dumps of channel %0d", monitor.dumps, channel));
+        break;
+      end
+      env.cycles(100);
+    end
+    if (traffic.enabled) begin
+      rings.stop_service();
+      env.memory.awready_percent = 100;
+      env.memory.wready_percent = 100;
+    end
     bench.end_test();
+    if (traffic.enabled) rings.check();
 
     // Both limits must have been reached
     chp_report::info("test", $sformatf("%0d dumps of channel %0d, %0d components at %0d, %0d at %0d", monitor.dumps,
@@ -117,29 +374,81 @@ package chp_corner_tests;
     end
   endtask
 
+  // Start a channel and its neighbours in 1 ms FLL tracking, with dump and loop records under traffic
+  task automatic start_tracking(chp_track_tests::track_bench bench, int channel, int neighbours[$], int prn,
+                                real doppler, longint start, int epoch, chp_track_tests::loop_gains_t gains,
+                                bit records);
+    logic [31:0] integ = chp_track_tests::IntegPilot1ms | (32'(records) << DumpRecordBit);
+    bench.program_channel(channel, prn, doppler, start, epoch, 32'd0, integ, gains, records);
+    foreach (neighbours[n])
+      bench.program_channel(neighbours[n], neighbours[n] % 10 + 1, -3_000.0 + 500.0 * n, start, epoch, 32'd0, integ,
+                            gains, records);
+    bench.env.host.start(channel);
+    foreach (neighbours[n]) bench.env.host.start(neighbours[n]);
+    bench.info($sformatf("channel %0d on PRN %0d and %0d neighbours start at sample %0d, epoch %0d", channel, prn,
+                         neighbours.size(), start, epoch));
+  endtask
+
   // Host writes of an NH phase of 20 to 31 are refused and never reach a running channel
   task automatic test_nh_phase_host(chp_env env);
     string name = "nh_phase_host";
     chp_track_tests::track_bench bench = new(env, name);
     sequencer_word_watch watch = new();
+    traffic_options traffic = new();
     chp_track_tests::loop_gains_t gains = chp_track_tests::fll_gains(10.0, 1.0e-3, 1, 20.0,
                                                                    chp_track_tests::CarrierAid);
     int channel = chp_random::range(0, env.num_channels - 1);
     int prn = chp_random::range(1, 10);
     int epoch = chp_random::range(100, 900);
     real doppler = real'(chp_random::range(-3_000, 3_000));
+    int neighbours[$];
     longint start;
     logic [1:0] response;
     logic [31:0] data;
     logic [31:0] errors;
 
     bench.prepare();
-    env.subscribe(watch);
+    if (traffic.enabled) begin
+      traffic.apply(env);
+      bench.info(traffic.image());
+      bench.setup_rings(RingSlots);
+      bench.ring_service_loop(ServicePeriod);
+      while (neighbours.size() < 3) begin
+        int other = chp_random::range(0, env.num_channels - 1);
+        if (other != channel && !(other inside {neighbours})) neighbours.push_back(other);
+      end
+    end
+    if (!traffic.reset) env.subscribe(watch);
     start = bench.now() + 10_000;
     void'(bench.satellite(prn, doppler, start, epoch, 0.1, 50.0));
-    bench.program_channel(channel, prn, doppler, start, epoch, 32'd0, chp_track_tests::IntegPilot1ms, gains);
-    env.host.start(channel);
-    bench.info($sformatf("channel %0d on PRN %0d starts at sample %0d, epoch %0d", channel, prn, start, epoch));
+    start_tracking(bench, channel, neighbours, prn, doppler, start, epoch, gains, traffic.enabled);
+
+    // Hardware reset while records are in flight, then restart every channel
+    if (traffic.reset) begin
+      bench.wait_sample(start + 2 * SamplesPerMs);
+      bench.stop_ring_service();
+      wait_for_burst(env, bench.dma);
+      bench.info($sformatf("hardware reset at sample %0d with %0d bursts outstanding", bench.now(),
+                           bench.dma.outstanding));
+      env.hardware_reset();
+      env.host.read(RegId, data, response, 1);
+      bench.info($sformatf("first access after the reset answered %0d", response));
+      env.wait_init_done();
+      bench.setup_rings(RingSlots);
+      bench.ring_service_loop(ServicePeriod);
+      start = bench.now() + 12_000;
+      start_tracking(bench, channel, neighbours, prn, doppler, start, epoch, gains, 1);
+    end
+    if (traffic.reset) env.subscribe(watch);
+    if (traffic.errors > 0) begin
+      bench.wait_sample(start + SamplesPerMs + 100);
+      bench.info($sformatf("%0d error responses from sample %0d", traffic.errors, bench.now()));
+      env.memory.inject_errors(traffic.errors);
+      bench.wait_sample(start + 2 * SamplesPerMs + 100);
+      bench.stop_ring_service();
+      restart_rings(env, bench.dma, name);
+      bench.ring_service_loop(ServicePeriod);
+    end
     bench.wait_sample(start + 3 * SamplesPerMs);
 
     // Write phases of 20 to 31 to the running channel and to another one
@@ -160,14 +469,140 @@ package chp_corner_tests;
     end
 
     // Publish the loop group again, so a copy runs after the refused writes
-    bench.program_loop(channel, gains, 0);
+    bench.program_loop(channel, gains, traffic.enabled);
     env.host.commit(channel, 3'b100);
     bench.wait_sample(bench.now() + 4 * SamplesPerMs);
 
+    if (traffic.enabled) begin
+      bench.stop_ring_service();
+      env.memory.awready_percent = 100;
+      env.memory.wready_percent = 100;
+      bench.check_dma_counters();
+      if (bench.dma.records_written == 0) chp_report::error(name, "no record reached a ring");
+    end
     bench.finish_tracking();
     bench.info($sformatf("%0d packets checked, %0d sequencer words on the configuration bus",
                          bench.track.checked_packets, watch.writes));
     if (bench.track.checked_packets < 5) chp_report::error(name, "too few packets checked");
+  endtask
+
+  task automatic poll_snapshot(chp_env env, string name, int bit_index, int limit_cycles, string what);
+    logic [31:0] value;
+    for (int waited = 0; ; waited += 500) begin
+      env.host.read_ok(WindowSnapshot + 16'(SnapEvents), value);
+      if (value[bit_index]) return;
+      if (waited >= limit_cycles) begin
+        chp_report::error(name, $sformatf("%s never completed, SnapEvents 0x%08h", what, value));
+        return;
+      end
+      env.cycles(500);
+    end
+  endtask
+
+  // Snapshot export while every channel tracks and writes records, both predicted by the DMA model
+  task automatic test_export_records(chp_env env);
+    string name = "export_records";
+    chp_track_tests::track_bench bench = new(env, name);
+    ref_fe_pkg::ref_fe_model model = new(env.fe, env.num_antennas);
+    traffic_options traffic = new();
+    int capture_length = 8 * chp_random::range(1_000, 1_400) - chp_random::range(0, 7);
+    int words = (capture_length + 7) / 8;
+    logic [39:0] address = ExportBase + 40'(4096 - 8 * chp_random::range(1, 40));
+    longint start;
+    longint boundary;
+    longint capture_time;
+    logic [31:0] value;
+    logic [31:0] high;
+    int mismatches = 0;
+    int beats_wrong = 0;
+
+    // Restart from model sample 0 so that the front-end model predicts every decimated sample
+    env.fe.history = 1;
+    env.fresh_start();
+    env.subscribe(model);
+    bench.prepare();
+    model.align(bench.offset);
+    if (traffic.ready_percent < 0) traffic.ready_percent = 50;
+    traffic.apply(env);
+    bench.info(traffic.image());
+    bench.setup_rings(64);
+    bench.ring_service_loop(5_000);
+
+    // Every channel dumps on one sample, so dump and loop records arrive in bunches each millisecond
+    start = bench.now() + 12_000;
+    void'(bench.satellite(3, -2_300.0, start, 40, 0.1, 48.0));
+    void'(bench.satellite(7, 1_700.0, start, 40, 0.4, 45.0));
+    chp_track_tests::start_load(bench, env.num_channels, start, 40, 1, 1);
+    bench.wait_sample(start + SamplesPerMs);
+
+    // Capture a stretch of the decimated stream
+    model.record_decimated = 1;
+    env.host.write_ok(WindowSnapshot + 16'(SnapEvents), 32'hFFFF_FFFF);
+    env.host.write_ok(WindowSnapshot + 16'(SnapError), 32'hFFFF_FFFF);
+    env.host.write_ok(WindowSnapshot + 16'(SnapCaptureControl), 32'd0);
+    env.host.write_ok(WindowSnapshot + 16'(SnapCaptureLength), 32'(capture_length));
+    env.host.write_ok(WindowSnapshot + 16'(SnapCommand), 32'd1 << SnapCommandCapture);
+    poll_snapshot(env, name, SnapEventCaptureDone, 8 * capture_length + 20_000, "capture");
+    env.host.read_ok(WindowSnapshot + 16'(SnapLength), value);
+    if (int'(value) != capture_length) chp_report::error(name, $sformatf("SnapLength %0d", value));
+    env.host.read_ok(WindowSnapshot + 16'(SnapTimeLo), value);
+    env.host.read_ok(WindowSnapshot + 16'(SnapTimeHi), high);
+    capture_time = longint'({high, value});
+
+    // Start the export just after a dump boundary, ahead of that millisecond's records
+    boundary = start + SamplesPerMs * ((bench.now() - start) / SamplesPerMs + 1);
+    bench.wait_sample(boundary + chp_random::range(0, 40));
+    bench.dma.model.start_export(address, words);
+    env.host.write_ok(WindowSnapshot + 16'(SnapExportAddrLo), address[31:0]);
+    env.host.write_ok(WindowSnapshot + 16'(SnapExportAddrHi), 32'(address[39:32]));
+    env.host.write_ok(WindowSnapshot + 16'(SnapExportFirst), 32'd0);
+    env.host.write_ok(WindowSnapshot + 16'(SnapExportWords), 32'(words));
+    env.host.write_ok(WindowSnapshot + 16'(SnapCommand), 32'd1 << SnapCommandExport);
+    bench.info($sformatf("export of %0d words to %h from sample %0d", words, address, bench.now()));
+    poll_snapshot(env, name, SnapEventExportDone, 60 * words + 40_000, "export");
+    env.host.read_ok(WindowSnapshot + 16'(SnapError), value);
+    if (value != 0) chp_report::error(name, $sformatf("SnapError 0x%08h after the export", value));
+    bench.info($sformatf("export: %0d bursts, %0d beats, %0d record bursts between its first and last burst",
+                         bench.dma.model.export_bursts, bench.dma.model.export_beats.size(),
+                         bench.dma.model.records_in_export));
+    if (!bench.dma.model.export_done() || bench.dma.model.export_error)
+      chp_report::error(name, $sformatf("the DMA model holds the export open: %0d beats left, %0d bursts in flight",
+                                        bench.dma.model.export_left, bench.dma.model.export_in_flight));
+    if (bench.dma.model.records_in_export == 0) chp_report::error(name, "no record burst met the export");
+
+    // Compare every exported byte with the model's decimated samples
+    for (int m = 0; m < 8 * words; m++) begin
+      logic [39:0] byte_address = address + 40'(m);
+      logic [7:0] seen = env.memory.written(byte_address) ? env.memory.memory[byte_address] : 8'hxx;
+      logic [7:0] expected = 8'h00;
+      if (m < capture_length) begin
+        longint tick = capture_time + 2 * longint'(m);
+        expected = model.decimated_byte.exists(tick) ? model.decimated_byte[tick] : 8'hxx;
+      end
+      if (m / 8 >= bench.dma.model.export_beats.size() || bench.dma.model.export_beats[m/8][8*(m%8)+:8] !== seen)
+        beats_wrong++;
+      if (seen !== expected) begin
+        if (mismatches < 5)
+          chp_report::error(name, $sformatf("exported byte %0d is 0x%02h, model 0x%02h", m, seen, expected));
+        mismatches++;
+      end
+    end
+    bench.info($sformatf("%0d exported samples checked, %0d wrong, %0d bytes in memory differ from the beats seen",
+                         capture_length, mismatches, beats_wrong));
+    if (mismatches > 0) chp_report::error(name, $sformatf("%0d exported bytes wrong", mismatches));
+    if (beats_wrong > 0) chp_report::error(name, "host memory differs from the export beats on the master");
+
+    // Settle the records with the samples stopped
+    bench.wait_sample(bench.now() + SamplesPerMs);
+    env.fe.stop();
+    env.cycles(6_000);
+    bench.stop_ring_service();
+    env.memory.awready_percent = 100;
+    env.memory.wready_percent = 100;
+    bench.check_dma_counters();
+    bench.finish_tracking();
+    bench.info(model.summary());
+    if (model.errors > 0) chp_report::error(name, $sformatf("%0d front-end model mismatches", model.errors));
   endtask
 
   task automatic run(chp_env env, string name, output bit found);
@@ -175,6 +610,7 @@ package chp_corner_tests;
     case (name)
       "corr_saturation": test_corr_saturation(env);
       "nh_phase_host": test_nh_phase_host(env);
+      "export_records": test_export_records(env);
       default: found = 0;
     endcase
   endtask
