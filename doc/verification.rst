@@ -227,6 +227,25 @@ Tests
        to 31 (word 57) to it and to another channel must answer SLVERR, set ``ErrorAccess`` and read
        back 0, and a later loop-group commit must carry no sequencer word on the configuration bus.
        Packets stay exact against the model with the NH phase at 0
+   * - ``top_corr_saturation_traffic``
+     - small
+     - As ``top_corr_saturation``, with the seven other channels dumping on one sample with dump
+       records into rings of 32 slots, the write channel ready in 15 % of cycles, a hardware reset
+       while a record burst is outstanding (then an access in the first cycle after it), and two
+       error responses after the restart. The stopped ring is disabled, waited for and enabled again,
+       and every burst, ring slot, drop count and ``DMA_STATUS`` is checked against the DMA model
+   * - ``top_nh_phase_host_traffic``
+     - small
+     - As ``top_nh_phase_host``, with three more channels in 1 ms FLL tracking and dump and loop
+       records from all four under the same backpressure, reset and error responses as above, the
+       channels restarted after the reset and every packet, rate write and record checked
+   * - ``top_export_records``
+     - small
+     - Every channel tracks in 1 ms FLL pull-in with dump and loop records while a capture of about
+       9,500 samples is exported to an address a few words below a 4 KB boundary, starting just after
+       a dump boundary. The write channel is ready in 40 % of cycles. The DMA model checks export and
+       record bursts together, at least one record burst must fall between the first and the last
+       export burst, and every exported byte must equal the front-end model's decimated sample
 
 Tracking path and record DMA
 ----------------------------
@@ -315,6 +334,15 @@ response arrived. A record of a channel that was aborted after the record arrive
 arrives while its channel aborts, may be written or discarded, because the moment the DMA sees the
 abort is not visible to the testbench. Each such record that is not written must be counted in
 ``DMA_ABORT_DROPS`` rather than in a ring's drops.
+
+A test that starts a snapshot export tells the model the export's address and word count before it
+writes ``SnapCommand``. A burst at the export's next address is then taken as an export burst, and
+record bursts may come between export bursts. Each export burst must continue the address range
+where the last one ended and hold 16 beats, or fewer where the export or the 4 KB page ends first.
+Its response does not touch any ring. An error response ends the export, and an export burst that
+leaves more than three cycles after it is an error. ``DMA_STATUS`` bit 10 is expected set after an
+export that ended on an error response. The model does not check that an export burst starts only
+while no source FIFO holds a record, because the FIFO contents are not visible at the ports.
 
 Tracking and DMA tests
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -617,6 +645,17 @@ whose dumps the correlator model checks. They then freeze the loop and load code
 ticks, 75,000 decimated samples and 149 gain blocks are checked, and the loop must have used at least
 three gain codes.
 
+``fe_blanking_dual`` (dual, two slices) checks blanking on each antenna of the dual build. It sets the
+gain target to 30, the loop shift to 0, the threshold to 7, random hold-offs (0 to 16 before, 8 to 96
+after) and a random window of 1,500 to 4,000 ticks. Each antenna gets pulse pairs of its own (4,000
+and 9,000 pairs a second), and every ticked sample, decimated sample and gain code of both antennas
+is checked by the model, which blanks each antenna on its own hits. ``FeBlankDuty`` and
+``FeHistogram`` of both antennas are compared with the model after four windows. The pulses of
+antenna 0 are then switched off, and over two windows antenna 0 must blank less than a quarter as
+many ticks as antenna 1. Two window lengths are then written in mid-window, one below the position
+reached, which ends the running window at the next tick, and one above it, which extends the
+window. The duty is read before and after each new window ends.
+
 Pulse blanking
 ~~~~~~~~~~~~~~
 
@@ -662,8 +701,9 @@ satellite's Doppler. The run took 431 s of processor time.
 The phase lock flag is not part of the check, because it did not set in any packet of the 20 ms PLL
 stage in three runs (``PhaseLockShift`` 3 twice and 1 once), before the burst or after it, while the
 design's packets matched the tracking model. The duty and histogram are read with the samples
-stopped. The capture is exported after the tracking and DMA checks, with the DMA scoreboard switched
-off, because the scoreboard expects ring records only.
+stopped. The capture is exported after the tracking and DMA checks with the DMA scoreboard on, so
+the export bursts are checked by the DMA model (see `DMA model`_). Records and export bursts meet on
+the master in ``top_export_records``.
 
 Reference Viterbi decoder
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -694,8 +734,11 @@ Not checked yet
 - The front-end conditioner's tick timing in cycles. The samples, the decimated stream and the gain
   codes are predicted (see `Front-end conditioning`_), but ticks are only checked to come in order
   without a gap.
-- Pulse blanking in the dual build at the top level. ``fe_conditioning_dme`` runs the single build
-  only, and ``top_corr_dme`` runs with blanking off, so it only checks the dumps under the pulses.
+- Saturation of a histogram bin at 2^32 - 1. A bin gains at most two counts a tick, so it needs
+  2^31 ticks (105 s of signal) to saturate, far beyond the length of a top-level test, and the bins
+  cannot be written. Only the model's saturating read (``histogram_bin``) is in place.
+- Pulse blanking in the dual build while channels track. ``fe_blanking_dual`` runs no channel, and
+  ``top_corr_dme`` runs with blanking off.
 - Whether a commit to an idle channel omits ``CfgCopy``: the commit checker accepts it with or
   without the copy, as long as every access goes to one slot.
 - Sequencer commits: the sequencer is not part of this release.

@@ -203,8 +203,8 @@ Known weaknesses:
   was not measured. A paired slave gets no restore.
 - The loop engine reads a job's spacing and stage override one or two cycles before its decode, so a
   configuration write in that window applies one job later; no test aims at it.
-- Blanking in the dual build, histogram saturation and a window length written in mid-window are not
-  tested at the top level, and the DMA scoreboard is off during a snapshot export.
+- Saturation of an amplitude histogram bin is not tested. A bin needs 2^31 ticks (105 s of signal)
+  to saturate, and the bins cannot be written, so no test of a reasonable length reaches it.
 - The longest tests take up to 14 minutes of CPU (`cascade_loss` 832 s, `cascade_track` 576 s,
   `track_dual_closed_loop` 427 s). The runner stops a test after one hour of wall time, which only a
   hung test reaches on this machine, and every test also ends at its own cycle watchdog.
