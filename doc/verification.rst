@@ -246,6 +246,13 @@ Tests
        a dump boundary. The write channel is ready in 40 % of cycles. The DMA model checks export and
        record bursts together, at least one record burst must fall between the first and the last
        export burst, and every exported byte must equal the front-end model's decimated sample
+   * - ``top_export_records_error``
+     - small
+     - As ``top_export_records`` with the write channel ready in 60 % of cycles and an error response
+       for the burst that completes after a random export burst (the 2nd to the 30th). Export or
+       ring, whichever the error hits, must end as the DMA model predicts (``SnapErrorExport`` without
+       ``SnapEventExportDone`` for the export, only bytes of bursts answered OKAY in memory), a capture
+       must be accepted after a failed export, and a stopped ring is restarted
 
 Tracking path and record DMA
 ----------------------------

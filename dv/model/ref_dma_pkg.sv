@@ -345,7 +345,7 @@ package ref_dma_pkg;
       ref_dma_ring target;
       int offset;
       burst.ring = -1;
-      if (export_running && export_left > 0 && burst.address == export_next) begin
+      if ((export_running || export_error) && export_left > 0 && burst.address == export_next) begin
         observe_export(burst);
         return;
       end
@@ -431,7 +431,9 @@ package ref_dma_pkg;
       if (rings[ring].drops < DropLimit) rings[ring].drops++;
     endfunction
 
-    // The snapshot memory handed an export of a number of words at a host address to the DMA
+    // The snapshot memory handed an export of a number of words at a host address to the DMA. After
+    // an error response a burst at the next address is still taken as the export's, and judged by
+    // its cycle, because it may have been started before the response arrived.
     function void start_export(logic [MasterAddrWidth-1:0] address, int words);
       export_running = words > 0;
       export_error = 0;
@@ -456,6 +458,7 @@ package ref_dma_pkg;
       if (export_stop_cycle >= 0 && burst.address_cycle > export_stop_cycle + StopSlackCycles)
         error($sformatf("export burst at %h at cycle %0d after its error at cycle %0d", burst.address,
                         burst.address_cycle, export_stop_cycle));
+      export_running = 1;
       foreach (burst.beats[beat]) export_beats.push_back(burst.beats[beat]);
       export_next += MasterAddrWidth'(8 * burst.beats.size());
       export_left -= burst.beats.size();

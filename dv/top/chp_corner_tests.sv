@@ -559,22 +559,44 @@ package chp_corner_tests;
     env.host.write_ok(WindowSnapshot + 16'(SnapExportWords), 32'(words));
     env.host.write_ok(WindowSnapshot + 16'(SnapCommand), 32'd1 << SnapCommandExport);
     bench.info($sformatf("export of %0d words to %h from sample %0d", words, address, bench.now()));
-    poll_snapshot(env, name, SnapEventExportDone, 60 * words + 40_000, "export");
-    env.host.read_ok(WindowSnapshot + 16'(SnapError), value);
-    if (value != 0) chp_report::error(name, $sformatf("SnapError 0x%08h after the export", value));
-    bench.info($sformatf("export: %0d bursts, %0d beats, %0d record bursts between its first and last burst",
+    if (traffic.errors > 0) begin
+      int after = chp_random::range(2, 30);
+      for (int waited = 0; bench.dma.model.export_bursts < after && waited < 100_000; waited++) env.cycles(1);
+      env.memory.inject_errors(traffic.errors);
+      bench.info($sformatf("%0d error responses from export burst %0d on", traffic.errors, after));
+    end
+
+    // Wait for the end of the export, which an error response reports in SnapError alone
+    for (int waited = 0; ; waited += 500) begin
+      env.host.read_ok(WindowSnapshot + 16'(SnapEvents), value);
+      env.host.read_ok(WindowSnapshot + 16'(SnapError), high);
+      if (value[SnapEventExportDone] || high != 0) break;
+      if (waited >= 60 * words + 40_000) begin
+        chp_report::error(name, $sformatf("export never ended, SnapEvents 0x%08h", value));
+        break;
+      end
+      env.cycles(500);
+    end
+    if (high != (bench.dma.model.export_error ? 32'd1 << SnapErrorExport : 32'd0))
+      chp_report::error(name, $sformatf("SnapError 0x%08h after the export, DMA model error %0d", high,
+                                        bench.dma.model.export_error));
+    if (value[SnapEventExportDone] == bench.dma.model.export_error)
+      chp_report::error(name, $sformatf("SnapEvents 0x%08h after the export, DMA model error %0d", value,
+                                        bench.dma.model.export_error));
+    bench.info($sformatf("export: %0d bursts, %0d beats, %0d record bursts between its first and last burst, error %0d",
                          bench.dma.model.export_bursts, bench.dma.model.export_beats.size(),
-                         bench.dma.model.records_in_export));
-    if (!bench.dma.model.export_done() || bench.dma.model.export_error)
+                         bench.dma.model.records_in_export, bench.dma.model.export_error));
+    if (!bench.dma.model.export_done())
       chp_report::error(name, $sformatf("the DMA model holds the export open: %0d beats left, %0d bursts in flight",
                                         bench.dma.model.export_left, bench.dma.model.export_in_flight));
     if (bench.dma.model.records_in_export == 0) chp_report::error(name, "no record burst met the export");
 
-    // Compare every exported byte with the model's decimated samples
+    // Compare every exported byte with the model's decimated samples, only those written after an error
     for (int m = 0; m < 8 * words; m++) begin
       logic [39:0] byte_address = address + 40'(m);
       logic [7:0] seen = env.memory.written(byte_address) ? env.memory.memory[byte_address] : 8'hxx;
       logic [7:0] expected = 8'h00;
+      if (bench.dma.model.export_error && !env.memory.written(byte_address)) continue;
       if (m < capture_length) begin
         longint tick = capture_time + 2 * longint'(m);
         expected = model.decimated_byte.exists(tick) ? model.decimated_byte[tick] : 8'hxx;
@@ -591,6 +613,23 @@ package chp_corner_tests;
                          capture_length, mismatches, beats_wrong));
     if (mismatches > 0) chp_report::error(name, $sformatf("%0d exported bytes wrong", mismatches));
     if (beats_wrong > 0) chp_report::error(name, "host memory differs from the export beats on the master");
+
+    // After an export error the memory is free, so a new capture must be accepted
+    if (bench.dma.model.export_error) begin
+      env.host.write_ok(WindowSnapshot + 16'(SnapEvents), 32'hFFFF_FFFF);
+      env.host.write_ok(WindowSnapshot + 16'(SnapError), 32'hFFFF_FFFF);
+      env.host.write_ok(WindowSnapshot + 16'(SnapCaptureLength), 32'd800);
+      env.host.write_ok(WindowSnapshot + 16'(SnapCommand), 32'd1 << SnapCommandCapture);
+      poll_snapshot(env, name, SnapEventCaptureDone, 20_000, "capture after the export error");
+      env.host.read_ok(WindowSnapshot + 16'(SnapError), value);
+      if (value != 0) chp_report::error(name, $sformatf("SnapError 0x%08h after the second capture", value));
+      bench.info($sformatf("capture after the failed export ended with SnapError 0x%08h", value));
+    end
+    if (traffic.errors > 0) begin
+      bench.stop_ring_service();
+      restart_rings(env, bench.dma, name);
+      bench.ring_service_loop(5_000);
+    end
 
     // Settle the records with the samples stopped
     bench.wait_sample(bench.now() + SamplesPerMs);
