@@ -656,8 +656,8 @@ three gain codes.
 gain target to 30, the loop shift to 0, the threshold to 7, random hold-offs (0 to 16 before, 8 to 96
 after) and a random window of 1,500 to 4,000 ticks. Each antenna gets pulse pairs of its own (4,000
 and 9,000 pairs a second), and every ticked sample, decimated sample and gain code of both antennas
-is checked by the model, which blanks each antenna on its own hits. ``FeBlankDuty`` and
-``FeHistogram`` of both antennas are compared with the model after four windows. The pulses of
+is checked by the model, which blanks each antenna on its own hits. ``FeBlankDuty`` of both antennas
+is compared with the model in eight windows in a row, and ``FeHistogram`` after them. The pulses of
 antenna 0 are then switched off, and over two windows antenna 0 must blank less than a quarter as
 many ticks as antenna 1. Two window lengths are then written in mid-window, one below the position
 reached, which ends the running window at the next tick, and one above it, which extends the

@@ -163,9 +163,16 @@ package chp_frontend_tests;
       env.fe.add_interferer(pulses[a]);
     end
     env.fe.resume();
-    wait_ticks(env, model, 4 * longint'(model.blank_window) + 4_000);
+    wait_ticks(env, model, longint'(model.blank_window) + 4_000);
     pause_samples(env);
-    check_duty(env, model, name, "pulses on every antenna");
+
+    // Read the duty of eight windows in a row, so that some end on a blanked tick
+    for (int w = 0; w < 8; w++) begin
+      env.fe.resume();
+      wait_ticks(env, model, longint'(model.blank_window - model.window_position) + chp_random::range(20, 200));
+      pause_samples(env);
+      check_duty(env, model, name, $sformatf("window %0d with pulses on every antenna", w));
+    end
     check_histogram(env, model, name, "pulses on every antenna");
     if (model.blanked_on[0] == 0 || model.blanked_on[env.num_antennas-1] == 0)
       chp_report::error(name, $sformatf("blanked ticks %p with pulses on every antenna", model.blanked_on));

@@ -300,7 +300,8 @@ package chp_corner_tests;
                                          rings.dma.outstanding));
       env.hardware_reset();
       env.host.read(RegId, data, response, 1);
-      chp_report::info("test", $sformatf("first access after the reset answered %0d", response));
+      chp_report::info("test", $sformatf("first access after the reset answered %0d with 0x%08h", response, data));
+      if (response != 2'b00 || data != BlockId) chp_report::error("test", "RegId read wrong after the reset");
       monitor.dumps = 0;
     end
 
@@ -432,7 +433,8 @@ package chp_corner_tests;
                            bench.dma.outstanding));
       env.hardware_reset();
       env.host.read(RegId, data, response, 1);
-      bench.info($sformatf("first access after the reset answered %0d", response));
+      bench.info($sformatf("first access after the reset answered %0d with 0x%08h", response, data));
+      if (response != 2'b00 || data != BlockId) chp_report::error(name, "RegId read wrong after the reset");
       env.wait_init_done();
       bench.setup_rings(RingSlots);
       bench.ring_service_loop(ServicePeriod);
