@@ -587,6 +587,46 @@ start sample of the slot it processes next with the sample index, one cycle ahea
 processing cycle. One comparator serves the four slots and keeps the 64-bit comparison off the NCO
 path.
 
+Structure
+---------
+
+Every module sits in ``rtl/corr`` and is listed in ``rtl/corr/corr.f``. One slice is the module
+``chp_corr_slice`` with the four modules below it in the table, and ``chp_corr`` holds twelve of
+them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``chp_corr``
+     - Sample capture at the tick, slot pacing, the per-slice registers of arms and aborts, and
+       the instances below
+   * - ``chp_corr_slots``
+     - Slot RAM of both configuration slots of every channel (see Slot store)
+   * - ``chp_corr_slice``
+     - One slice: requests addressed to it, the first datapath stage, the latch capture, and its
+       four parts below
+   * - ``chp_corr_control``
+     - Running, armed and start-pending state, generation and task numbers, epoch and NH20
+       counters, next rates and rate-write checks, start-sample comparison, and the switch,
+       refusal, abort-done and flush events
+   * - ``chp_corr_slot_copies``
+     - Working copies of the slot RAM (see Slot store)
+   * - ``chp_corr_ring``
+     - Channel ring, carrier and code NCOs, and the chip window through ``chp_corr_code``
+   * - ``chp_corr_datapath``
+     - Datapath stages two to four and the accumulators, with the tap overlaps of
+       ``chp_corr_weight``
+   * - ``chp_corr_collector``
+     - Dump registers and the round-robin dump stream (``chp_corr_pick``)
+   * - ``chp_corr_latch``
+     - Latch registers and the latch stream
+   * - ``chp_corr_events``
+     - Merging of the slices' switch and abort-done events onto ``commit``
+   * - ``chp_corr_csr``
+     - Registers of ``WindowCorr``
+
 Area
 ----
 

@@ -11,7 +11,7 @@ timeout 480
 abc pdr
 
 [script]
-read_slang --top chp_corr_formal chp_pkg.sv chp_regs_pkg.sv chp_sample_if.sv chp_time_if.sv chp_cfg_if.sv chp_commit_if.sv chp_rate_if.sv chp_stream_if.sv chp_csr_if.sv chp_corr_slot_invariant_checker.sv chp_corr_dump_invariant_checker.sv chp_corr_formal_env.sv chp_corr_formal_code_env.sv chp_corr_formal.sv chp_corr_pkg.sv chp_corr_code.sv chp_corr_weight.sv chp_corr_pick.sv chp_corr_datapath.sv chp_corr_slice.sv chp_corr_slots.sv chp_ram_1p.sv chp_corr_collector.sv chp_corr_events.sv chp_corr_latch.sv chp_corr_csr.sv chp_corr.sv 
+read_slang --top chp_corr_formal chp_pkg.sv chp_regs_pkg.sv chp_sample_if.sv chp_time_if.sv chp_cfg_if.sv chp_commit_if.sv chp_rate_if.sv chp_stream_if.sv chp_csr_if.sv chp_corr_slot_invariant_checker.sv chp_corr_dump_invariant_checker.sv chp_corr_formal_env.sv chp_corr_formal_code_env.sv chp_corr_formal.sv chp_corr_pkg.sv chp_corr_code.sv chp_corr_weight.sv chp_corr_pick.sv chp_corr_datapath.sv chp_corr_control.sv chp_corr_slot_copies.sv chp_corr_ring.sv chp_corr_slice.sv chp_corr_slots.sv chp_ram_1p.sv chp_corr_collector.sv chp_corr_events.sv chp_corr_latch.sv chp_corr_csr.sv chp_corr.sv 
 prep -top chp_corr_formal
 flatten
 
@@ -58,6 +58,9 @@ stat
 ../rtl/corr/chp_corr_weight.sv
 ../rtl/corr/chp_corr_pick.sv
 ../rtl/corr/chp_corr_datapath.sv
+../rtl/corr/chp_corr_control.sv
+../rtl/corr/chp_corr_slot_copies.sv
+../rtl/corr/chp_corr_ring.sv
 ../rtl/corr/chp_corr_slice.sv
 ../rtl/corr/chp_corr_slots.sv
 ../rtl/common/chp_ram_1p.sv

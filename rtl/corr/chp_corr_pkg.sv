@@ -51,6 +51,19 @@ package chp_corr_pkg;
     start_cfg_t start;
   } slot_cfg_t;
 
+  // Carrier and code NCOs of one channel. The cycle count lags by carrier_step, the carry out of the
+  // previous fraction add less the sign of the frequency, which keeps the 64-bit carry chain out of
+  // the processing cycle.
+  typedef struct packed {
+    logic [PhaseWidth-1:0] carrier_cycles;
+    logic signed [1:0] carrier_step;
+    logic [PhaseWidth-1:0] carrier_fraction;
+    logic signed [PhaseWidth-1:0] carrier_freq;
+    logic [PhaseWidth-1:0] code_fraction;
+    logic [PhaseWidth-1:0] code_rate;
+    logic [ChipIndexWidth-1:0] chip_index;
+  } nco_t;
+
   typedef struct packed {
     generation_t generation;
     task_num_t task_num;

@@ -69,63 +69,84 @@ module chp_corr_slice
     output task_num_t   [SlotsPerSlice-1:0] slot_task
 );
 
-  localparam int unsigned Nh20Last = 19;
   localparam int unsigned SpacingMin = 2;
   localparam int unsigned SpacingMax = 16;
-  localparam int unsigned NoiseDelayMin = 2;
 
-  // The cycle count lags by carrier_step, the carry out of the previous fraction add less the sign of
-  // the frequency, which keeps the 64-bit carry chain out of the processing cycle
-  typedef struct packed {
-    logic [PhaseWidth-1:0] carrier_cycles;
-    logic signed [1:0] carrier_step;
-    logic [PhaseWidth-1:0] carrier_fraction;
-    logic signed [PhaseWidth-1:0] carrier_freq;
-    logic [PhaseWidth-1:0] code_fraction;
-    logic [PhaseWidth-1:0] code_rate;
-    logic [ChipIndexWidth-1:0] chip_index;
-    logic [LfsrWidth-1:0] xa;
-    logic [LfsrWidth-1:0] xbi;
-    logic [LfsrWidth-1:0] xbq;
-    logic [HistoryWidth-1:0] history_i;
-    logic history_q;
-  } nco_state_t;
-
-  // Working copies of the slot RAM: the run settings of both slots, and the start settings of the
-  // slot that an arm of a start or retask has read
-  run_cfg_t run_slot[SlotsPerSlice][2];
-  start_cfg_t start_slot[SlotsPerSlice];
-  logic [SlotsPerSlice-1:0] start_parity;
-  nco_state_t ring[SlotsPerSlice];
-
+  // Slot control
   logic [SlotsPerSlice-1:0] running;
+  logic [SlotsPerSlice-1:0] armed;
   logic [SlotsPerSlice-1:0] start_pending;
   logic [SlotsPerSlice-1:0] start_increments;
-  logic [SlotsPerSlice-1:0] armed;
   logic [SlotsPerSlice-1:0] arm_retask;
-  logic [SlotsPerSlice-1:0] arm_nh20;
   logic [SlotsPerSlice-1:0] abort_pending;
   logic [SlotsPerSlice-1:0] slave_fresh;
   generation_t generation[SlotsPerSlice];
   task_num_t task_num[SlotsPerSlice];
-  epoch_t epoch_count[SlotsPerSlice];
-  logic [4:0] nh20_count[SlotsPerSlice];
-  logic signed [PhaseWidth-1:0] next_freq[SlotsPerSlice];
-  logic [PhaseWidth-1:0] next_rate[SlotsPerSlice];
+  logic [SlotsPerSlice-1:0] generation_parity;
 
-  stage1_t stage1;
-  logic start_hit;
-  rx_time_t compare_index;
+  // Requests addressed to this slice
+  logic arm_hit;
+  logic abort_hit;
+  logic rate_hit;
+  logic update_hit;
+  logic arm_starts;
+  logic arm_refused;
+
+  // Decisions of the processing cycle
+  logic [1:0] slot;
   logic [1:0] next_slot;
-  epoch_t epoch_plus_one;
-  epoch_t init_plus_one;
-  generation_t generation_plus_one;
-  task_num_t task_plus_one;
+  logic start_hit;
+  logic slave_mode;
+  logic do_slave;
+  logic do_start;
+  logic processing;
+  logic use_parity;
+  logic reload_pending;
+  logic retask_stop;
+  epoch_t epoch_current;
+  epoch_t epoch_after;
+  generation_t generation_after;
+  task_num_t task_after;
+  logic signed [PhaseWidth-1:0] next_freq_current;
+  logic [PhaseWidth-1:0] next_rate_current;
+
+  // Working copies of the slot RAM
+  run_cfg_t use_cfg;
+  start_cfg_t start_cfg;
+  logic [LfsrWidth-1:0] pending_xa_init;
+  logic [LfsrWidth-1:0] pending_xbi_init;
+  logic [LfsrWidth-1:0] pending_xbq_init;
+  rx_time_t next_start;
+  epoch_t next_epoch_init;
+  logic [SlotsPerSlice/2-1:0] master_pair;
+  logic [SlotsPerSlice-1:0] start_parity;
+
+  // Channel ring
+  logic chip_carry;
+  logic wrap;
+  logic boundary;
+  logic [CarrierIndexWidth-1:0] carrier_index;
+  logic [PositionWidth-1:0] position;
+  logic [2:0] chips_i;
+  logic [2:0] chips_q;
+  logic [2:0] chips_noise;
+  nco_t nco_after;
+
+  // Datapath stage and latch
+  stage1_t stage1;
+  stage1_t stage1_next;
+  logic antenna;
   logic stage1_valid;
   logic stage1_valid_next;
+  latch_t latch_next;
+  logic signed [1:0] latch_step_next;
+  logic latch_held_valid;
+  logic [1:0] latch_held_slot;
+  latch_t latch_held;
+  logic signed [1:0] latch_held_step;
 
-  function automatic channel_t channel_of(logic [1:0] slot);
-    return {slice_index, slot};
+  function automatic channel_t channel_of(logic [1:0] slot_index);
+    return {slice_index, slot_index};
   endfunction
 
   function automatic logic [SpacingWidth-1:0] clamp_spacing(logic [SpacingWidth-1:0] spacing);
@@ -134,220 +155,139 @@ module chp_corr_slice
     return spacing;
   endfunction
 
-  // Processing cycle signals
-  logic [1:0] slot;
-  logic use_parity;
-  run_cfg_t use_cfg;
-  run_cfg_t pending_cfg;
-  start_cfg_t start_cfg;
-  rx_time_t pending_start;
-  logic [LfsrWidth-1:0] reload_xa;
-  logic [LfsrWidth-1:0] reload_xbi;
-  logic [LfsrWidth-1:0] reload_xbq;
-  logic start_match;
-  logic slave_mode;
-  logic do_abort;
-  logic do_slave;
-  logic do_start;
-  logic do_run;
-  logic do_idle_switch;
-  logic processing;
-  nco_state_t state;
-  nco_state_t next_state;
-  logic carrier_carry;
-  logic [PhaseWidth-1:0] carrier_fraction_next;
-  logic [PhaseWidth-1:0] carrier_cycles_next;
-  logic signed [1:0] carrier_step_next;
-  logic [PhaseWidth-1:0] fraction_next;
-  logic chip_carry;
-  logic wrap;
-  logic boundary;
-  epoch_t epoch_current;
-  epoch_t epoch_after;
-  logic [4:0] nh20_current;
-  logic [4:0] nh20_after;
-  logic nh20_end;
-  logic commit_switch;
-  logic retask_stop;
-  logic retask_later;
-  logic generation_step;
-  logic task_step;
-  generation_t generation_after;
-  task_num_t task_after;
-  logic signed [PhaseWidth-1:0] next_freq_current;
-  logic [PhaseWidth-1:0] next_rate_current;
-  logic [NoiseDelayWidth-1:0] noise_delay;
-  logic antenna;
-  stage1_t stage1_next;
-  latch_t latch_next;
-  logic signed [1:0] latch_step_next;
-  logic latch_held_valid;
-  logic [1:0] latch_held_slot;
-  latch_t latch_held;
-  logic signed [1:0] latch_held_step;
+  // Match requests to this slice
+  assign arm_hit = arm_valid && arm.channel[ChannelWidth-1:2] == slice_index;
+  assign abort_hit = abort_valid && abort_channel[ChannelWidth-1:2] == slice_index;
+  assign rate_hit = rate_valid && rate_write.channel[ChannelWidth-1:2] == slice_index;
+  assign update_hit = update_valid && update_channel[ChannelWidth-1:2] == slice_index;
+  assign arm_starts = arm.kind == ArmStart || arm.kind == ArmRetask;
+  assign arm_refused = arm_starts && !(arm_record.start.start > now);
 
-  logic [LfsrWidth-1:0] code_xa;
-  logic [LfsrWidth-1:0] code_xbi;
-  logic [LfsrWidth-1:0] code_xbq;
-  logic [ChipIndexWidth-1:0] code_index;
-  logic [HistoryWidth-1:0] code_history_i;
-  logic code_history_q;
-  logic code_epoch;
-  logic chip_i_prev;
-  logic chip_i;
-  logic chip_i_next;
-  logic chip_q_prev;
-  logic chip_q;
-  logic chip_q_next;
+  // Follow the master of a pair
+  assign slot = proc_slot;
+  assign slave_mode = NumAntennas > 1 && slot[0] && stage1_valid && stage1.pair
+      && !stage1.meta.slave;
 
-  // Read the slot under processing
   always_comb begin
-    slot = proc_slot;
-    pending_cfg = run_slot[slot][~generation[slot][0]];
-    pending_start = start_slot[slot].start;
-    start_cfg = start_slot[slot];
-    start_match = start_hit;
-    slave_mode = NumAntennas > 1 && slot[0] && stage1_valid && stage1.pair && !stage1.meta.slave;
-
-    do_abort = proc_valid && abort_pending[slot];
-    do_slave = proc_valid && !do_abort && slave_mode;
-    do_start = proc_valid && !do_abort && !do_slave && start_match;
-    do_run = proc_valid && !do_abort && !do_slave && !start_match && running[slot];
-    do_idle_switch = proc_valid && !do_abort && !do_slave && !start_match && !running[slot]
-        && armed[slot];
-    processing = do_start || do_run;
-
-    use_parity = generation[slot][0] ^ (do_start && start_increments[slot]);
-    use_cfg = run_slot[slot][use_parity];
-    if (do_start) begin
-      state.carrier_cycles = '0;
-      state.carrier_step = '0;
-      state.carrier_fraction = start_cfg.carrier_phase;
-      state.carrier_freq = start_cfg.carrier_freq;
-      state.code_fraction = start_cfg.code_fraction;
-      state.code_rate = start_cfg.code_rate;
-      state.chip_index = '0;
-      state.xa = use_cfg.xa_init;
-      state.xbi = use_cfg.xbi_init;
-      state.xbq = use_cfg.xbq_init;
-      state.history_i = '0;
-      state.history_q = 1'b0;
-    end else begin
-      state = ring[0];
+    for (int index = 0; index < SlotsPerSlice; index++) begin
+      generation_parity[index] = generation[index][0];
     end
   end
 
-  // Compare the start sample of the next slot one cycle ahead of its processing cycle, with one
-  // comparator for the slice. A start for the sample being processed cannot be armed meanwhile,
-  // because it would be refused.
-  assign compare_index = tick ? tick_index : sample_index;
-  assign next_slot = tick ? 2'd0 : proc_slot + 1'b1;
-
-  always_ff @(posedge clk) begin
-    start_hit <= start_pending[next_slot] && start_slot[next_slot].start == compare_index;
-  end
-
-  // Increment the counters of the next slot one cycle ahead, so that a code epoch only selects them
-
-  always_ff @(posedge clk) begin
-    epoch_plus_one <= epoch_count[next_slot] + 1'b1;
-    init_plus_one <= start_slot[next_slot].epoch_init + 1'b1;
-    generation_plus_one <= generation[next_slot] + 1'b1;
-    task_plus_one <= task_num[next_slot] + 1'b1;
-  end
-
-  // Advance the NCOs
-  assign {carrier_carry, carrier_fraction_next} = {1'b0, state.carrier_fraction}
-      + {1'b0, state.carrier_freq};
-  assign carrier_cycles_next = state.carrier_cycles
-      + {{(PhaseWidth - 2){state.carrier_step[1]}}, state.carrier_step};
-  assign carrier_step_next = 2'(carrier_carry) - 2'(state.carrier_freq[PhaseWidth-1]);
-  assign {chip_carry, fraction_next} = {1'b0, state.code_fraction} + {1'b0, state.code_rate};
-  assign wrap = state.chip_index + 1'b1 == use_cfg.code_length;
-  assign boundary = processing && chip_carry && wrap;
-
-  // Decide the switch at a code epoch
-  always_comb begin
-    epoch_current = do_start ? start_cfg.epoch_init : epoch_count[slot];
-    nh20_current = do_start ? '0 : nh20_count[slot];
-    nh20_end = nh20_current == 5'(Nh20Last);
-    epoch_after = !boundary ? epoch_current : (do_start ? init_plus_one : epoch_plus_one);
-    nh20_after = !boundary ? nh20_current : (nh20_end ? '0 : nh20_current + 1'b1);
-    commit_switch = do_run && boundary && armed[slot] && !arm_retask[slot]
-        && (!arm_nh20[slot] || nh20_end);
-    retask_stop = do_run && boundary && armed[slot] && arm_retask[slot];
-    retask_later = pending_start > sample_index;
-    reload_xa = (commit_switch || retask_stop) ? pending_cfg.xa_init : use_cfg.xa_init;
-    reload_xbi = (commit_switch || retask_stop) ? pending_cfg.xbi_init : use_cfg.xbi_init;
-    reload_xbq = (commit_switch || retask_stop) ? pending_cfg.xbq_init : use_cfg.xbq_init;
-    generation_step = (do_start && start_increments[slot]) || commit_switch || retask_stop
-        || do_abort || do_idle_switch;
-    task_step = retask_stop || do_abort;
-    generation_after = generation_step ? generation_plus_one : generation[slot];
-    task_after = task_step ? task_plus_one : task_num[slot];
-    next_freq_current = do_start ? start_cfg.carrier_freq : next_freq[slot];
-    next_rate_current = do_start ? start_cfg.code_rate : next_rate[slot];
-  end
-
-  chp_corr_code #(
-      .HistoryWidth(HistoryWidth)
-  ) code (
-      .xa(state.xa),
-      .xbi(state.xbi),
-      .xbq(state.xbq),
-      .chip_index(state.chip_index),
-      .history_i(state.history_i),
-      .history_q(state.history_q),
-      .xa_taps(use_cfg.xa_taps),
-      .xbi_taps(use_cfg.xbi_taps),
-      .xbq_taps(use_cfg.xbq_taps),
-      .xa_init(use_cfg.xa_init),
-      .xbi_init(use_cfg.xbi_init),
-      .xbq_init(use_cfg.xbq_init),
-      .code_length(use_cfg.code_length),
-      .xa_short(use_cfg.xa_short),
-      .reload_xa(reload_xa),
-      .reload_xbi(reload_xbi),
-      .reload_xbq(reload_xbq),
-      .advance(chip_carry),
-      .next_xa(code_xa),
-      .next_xbi(code_xbi),
-      .next_xbq(code_xbq),
-      .next_chip_index(code_index),
-      .next_history_i(code_history_i),
-      .next_history_q(code_history_q),
-      .epoch(code_epoch),
-      .chip_i_prev(chip_i_prev),
-      .chip_i(chip_i),
-      .chip_i_next(chip_i_next),
-      .chip_q_prev(chip_q_prev),
-      .chip_q(chip_q),
-      .chip_q_next(chip_q_next)
+  chp_corr_control control (
+      .clk(clk),
+      .rst(rst),
+      .slice_index(slice_index),
+      .proc_valid(proc_valid),
+      .proc_slot(proc_slot),
+      .sample_index(sample_index),
+      .tick(tick),
+      .tick_index(tick_index),
+      .slave_mode(slave_mode),
+      .boundary(boundary),
+      .start_cfg(start_cfg),
+      .next_slot(next_slot),
+      .next_start(next_start),
+      .next_epoch_init(next_epoch_init),
+      .arm_hit(arm_hit),
+      .arm(arm),
+      .arm_starts(arm_starts),
+      .arm_refused(arm_refused),
+      .abort_hit(abort_hit),
+      .abort_slot(abort_channel[1:0]),
+      .rate_hit(rate_hit),
+      .rate_write(rate_write),
+      .slave(slot_slave),
+      .start_hit(start_hit),
+      .do_slave(do_slave),
+      .do_start(do_start),
+      .processing(processing),
+      .use_parity(use_parity),
+      .reload_pending(reload_pending),
+      .retask_stop(retask_stop),
+      .epoch_current(epoch_current),
+      .epoch_after(epoch_after),
+      .generation_after(generation_after),
+      .task_after(task_after),
+      .next_freq_current(next_freq_current),
+      .next_rate_current(next_rate_current),
+      .refuse_valid(refuse_valid),
+      .switch_valid(switch_valid),
+      .switch_event(switch_event),
+      .abort_done_valid(abort_done_valid),
+      .abort_done(abort_done),
+      .flush_valid(flush_valid),
+      .flush_slot(flush_slot),
+      .rate_stale(rate_stale),
+      .rate_missed(rate_missed),
+      .rate_slot(rate_slot),
+      .running(running),
+      .armed(armed),
+      .start_pending(start_pending),
+      .start_increments(start_increments),
+      .arm_retask(arm_retask),
+      .abort_pending(abort_pending),
+      .slave_fresh(slave_fresh),
+      .generation(generation),
+      .task_num(task_num)
   );
 
-  // Form the next ring entry
-  always_comb begin
-    next_state = ring[0];
-    if (processing) begin
-      next_state.carrier_cycles = carrier_cycles_next;
-      next_state.carrier_step = carrier_step_next;
-      next_state.carrier_fraction = carrier_fraction_next;
-      next_state.carrier_freq = boundary ? next_freq_current : state.carrier_freq;
-      next_state.code_fraction = fraction_next;
-      next_state.code_rate = boundary ? next_rate_current : state.code_rate;
-      next_state.chip_index = code_index;
-      next_state.xa = code_xa;
-      next_state.xbi = code_xbi;
-      next_state.xbq = code_xbq;
-      next_state.history_i = code_history_i;
-      next_state.history_q = code_history_q;
-    end
-  end
+  chp_corr_slot_copies #(
+      .NumAntennas(NumAntennas)
+  ) copies (
+      .clk(clk),
+      .write_valid(update_hit),
+      .write_slot(update_channel[1:0]),
+      .write_parity(update_slot),
+      .write_record(update_record),
+      .arm_valid(arm_hit && arm_starts),
+      .arm_slot(arm.channel[1:0]),
+      .arm_parity(!generation_parity[arm.channel[1:0]]),
+      .arm_start(arm_record.start),
+      .slot(slot),
+      .use_parity(use_parity),
+      .pending_parity(!generation_parity[slot]),
+      .use_cfg(use_cfg),
+      .pending_xa_init(pending_xa_init),
+      .pending_xbi_init(pending_xbi_init),
+      .pending_xbq_init(pending_xbq_init),
+      .start_cfg(start_cfg),
+      .next_slot(next_slot),
+      .next_start(next_start),
+      .next_epoch_init(next_epoch_init),
+      .active_parity(generation_parity),
+      .master_pair(master_pair),
+      .start_parity(start_parity)
+  );
+
+  chp_corr_ring #(
+      .HistoryWidth(HistoryWidth)
+  ) channel_ring (
+      .clk(clk),
+      .proc_valid(proc_valid),
+      .do_start(do_start),
+      .processing(processing),
+      .start_cfg(start_cfg),
+      .use_cfg(use_cfg),
+      .reload_pending(reload_pending),
+      .pending_xa_init(pending_xa_init),
+      .pending_xbi_init(pending_xbi_init),
+      .pending_xbq_init(pending_xbq_init),
+      .next_freq(next_freq_current),
+      .next_rate(next_rate_current),
+      .chip_carry(chip_carry),
+      .wrap(wrap),
+      .boundary(boundary),
+      .carrier_index(carrier_index),
+      .position(position),
+      .chips_i(chips_i),
+      .chips_q(chips_q),
+      .chips_noise(chips_noise),
+      .nco_after(nco_after)
+  );
 
   // Prepare the datapath stage
   always_comb begin
-    noise_delay = use_cfg.noise_delay < NoiseDelayWidth'(NoiseDelayMin)
-        ? NoiseDelayWidth'(NoiseDelayMin) : use_cfg.noise_delay;
     antenna = do_slave ? !stage1.antenna : use_cfg.antenna;
 
     stage1_next = '0;
@@ -370,16 +310,12 @@ module chp_corr_slice
       stage1_next.meta.last = retask_stop;
       stage1_next.meta.slave = 1'b0;
     end
-    stage1_next.carrier_index = state.carrier_fraction[PhaseWidth-1-:CarrierIndexWidth];
-    stage1_next.position = state.code_fraction[PhaseWidth-1-:PositionWidth];
+    stage1_next.carrier_index = carrier_index;
+    stage1_next.position = position;
     stage1_next.spacing = clamp_spacing(use_cfg.spacing);
-    stage1_next.chips_i = {chip_i_prev, chip_i, chip_i_next};
-    stage1_next.chips_q = {chip_q_prev, chip_q, chip_q_next};
-    stage1_next.chips_noise = {
-      state.history_i[noise_delay],
-      state.history_i[noise_delay-4'd1],
-      state.history_i[noise_delay-4'd2]
-    };
+    stage1_next.chips_i = chips_i;
+    stage1_next.chips_q = chips_q;
+    stage1_next.chips_noise = chips_noise;
     stage1_next.pair = use_cfg.pair;
     stage1_next.antenna = use_cfg.antenna;
   end
@@ -399,172 +335,30 @@ module chp_corr_slice
     end else if (processing && !retask_stop) begin
       latch_next.active = 1'b1;
       latch_next.epoch = epoch_after;
-      latch_next.chip_index = next_state.chip_index;
-      latch_next.code_fraction = next_state.code_fraction;
-      latch_next.carrier_cycles = next_state.carrier_cycles;
-      latch_step_next = next_state.carrier_step;
-      latch_next.carrier_fraction = next_state.carrier_fraction;
-      latch_next.carrier_freq = next_state.carrier_freq;
-      latch_next.code_rate = next_state.code_rate;
+      latch_next.chip_index = nco_after.chip_index;
+      latch_next.code_fraction = nco_after.code_fraction;
+      latch_next.carrier_cycles = nco_after.carrier_cycles;
+      latch_step_next = nco_after.carrier_step;
+      latch_next.carrier_fraction = nco_after.carrier_fraction;
+      latch_next.carrier_freq = nco_after.carrier_freq;
+      latch_next.code_rate = nco_after.code_rate;
     end
   end
 
-  // Rotate the ring
-  always_ff @(posedge clk) begin
-    if (proc_valid) begin
-      for (int entry = 0; entry < SlotsPerSlice - 1; entry++) ring[entry] <= ring[entry+1];
-      ring[SlotsPerSlice-1] <= next_state;
-    end
-  end
-
-  // Update the slot control
-  logic [1:0] arm_slot;
-  logic [1:0] abort_slot;
-  logic [1:0] write_slot;
-  logic arm_hit;
-  logic abort_hit;
-  logic rate_hit;
-  logic update_hit;
-  logic arm_starts;
-  logic arm_refused;
-  logic rate_is_stale;
-  logic rate_boundary_now;
-  epoch_t rate_target;
-  logic rate_on_time;
-
-  assign arm_slot = arm.channel[1:0];
-  assign abort_slot = abort_channel[1:0];
-  assign write_slot = rate_write.channel[1:0];
-  assign arm_hit = arm_valid && arm.channel[ChannelWidth-1:2] == slice_index;
-  assign abort_hit = abort_valid && abort_channel[ChannelWidth-1:2] == slice_index;
-  assign rate_hit = rate_valid && rate_write.channel[ChannelWidth-1:2] == slice_index;
-  assign update_hit = update_valid && update_channel[ChannelWidth-1:2] == slice_index;
-  assign arm_starts = arm.kind == ArmStart || arm.kind == ArmRetask;
-  assign arm_refused = arm_starts && !(arm_record.start.start > now);
-  assign rate_is_stale = rate_write.task_num != task_num[write_slot] || !running[write_slot]
-      || slot_slave[write_slot];
-  assign rate_boundary_now = boundary && slot == write_slot;
-  assign rate_target = rate_write.epoch + 1'b1;
-
-  // Compare the stored epoch with both targets and select late, to keep adders off the epoch path
-  assign rate_on_time = rate_boundary_now ? epoch_count[write_slot] == rate_write.epoch
-      : epoch_count[write_slot] == rate_target;
-
+  // Hold the latched state for one cycle
   always_ff @(posedge clk) begin
     if (rst) begin
-      running <= '0;
-      start_pending <= '0;
-      start_increments <= '0;
-      armed <= '0;
-      arm_retask <= '0;
-      arm_nh20 <= '0;
-      abort_pending <= '0;
-      slave_fresh <= '1;
-      for (int index = 0; index < SlotsPerSlice; index++) begin
-        generation[index] <= '0;
-        task_num[index]   <= '0;
-      end
-      refuse_valid <= 1'b0;
-      switch_valid <= 1'b0;
-      abort_done_valid <= 1'b0;
-      flush_valid <= 1'b0;
       latch_held_valid <= 1'b0;
-      rate_stale <= 1'b0;
-      rate_missed <= 1'b0;
     end else begin
-      refuse_valid <= 1'b0;
-      switch_valid <= 1'b0;
-      abort_done_valid <= 1'b0;
-      flush_valid <= 1'b0;
-      latch_held_valid <= 1'b0;
-      rate_stale <= 1'b0;
-      rate_missed <= 1'b0;
-
-      // Apply the processing cycle
-      if (proc_valid) slave_fresh[slot] <= !do_slave;
-      if (do_abort) begin
-        abort_pending[slot] <= 1'b0;
-        running[slot] <= 1'b0;
-        start_pending[slot] <= 1'b0;
-        armed[slot] <= 1'b0;
-        flush_valid <= 1'b1;
-        abort_done_valid <= 1'b1;
-      end
-      if (do_start) begin
-        running[slot] <= 1'b1;
-        start_pending[slot] <= 1'b0;
-        armed[slot] <= 1'b0;
-      end
-      if (processing) begin
-        epoch_count[slot] <= epoch_after;
-        nh20_count[slot]  <= nh20_after;
-      end
-      if (commit_switch || do_idle_switch) armed[slot] <= 1'b0;
-      if (retask_stop) begin
-        running[slot] <= 1'b0;
-        armed[slot] <= 1'b0;
-        start_pending[slot] <= retask_later;
-        start_increments[slot] <= 1'b0;
-      end
-      if (proc_valid) begin
-        generation[slot] <= generation_after;
-        task_num[slot]   <= task_after;
-      end
-      if (do_start || commit_switch || do_idle_switch || (retask_stop && !retask_later)) begin
-        switch_valid <= 1'b1;
-      end
-      if (proc_valid && sample_epoch) latch_held_valid <= 1'b1;
-
-      // Take an arm
-      if (arm_hit) begin
-        if (arm_refused) begin
-          refuse_valid <= 1'b1;
-        end else if (arm_starts && !running[arm_slot]) begin
-          start_pending[arm_slot] <= 1'b1;
-          start_increments[arm_slot] <= 1'b1;
-          armed[arm_slot] <= 1'b0;
-        end else begin
-          armed[arm_slot] <= 1'b1;
-          arm_retask[arm_slot] <= arm_starts;
-          arm_nh20[arm_slot] <= arm.nh20_hold && !arm_starts;
-        end
-      end
-
-      // Take an abort
-      if (abort_hit) abort_pending[abort_slot] <= 1'b1;
-
-      // Take a rate write
-      if (rate_hit) begin
-        rate_stale  <= rate_is_stale;
-        rate_missed <= !rate_is_stale && !rate_on_time;
-      end
+      latch_held_valid <= proc_valid && sample_epoch;
     end
   end
 
-  // Hold event payloads and rate writes, which need no reset
   always_ff @(posedge clk) begin
-    switch_event.channel <= channel_of(slot);
-    switch_event.generation <= generation_after;
-    switch_event.task_num <= task_after;
-    switch_event.started <= do_start;
-    abort_done.channel <= channel_of(slot);
-    abort_done.generation <= generation_after;
-    abort_done.task_num <= task_after;
-    abort_done.started <= 1'b0;
-    flush_slot <= slot;
-    rate_slot <= write_slot;
     if (proc_valid) begin
       latch_held_slot <= slot;
       latch_held <= latch_next;
       latch_held_step <= latch_step_next;
-    end
-    if (do_start) begin
-      next_freq[slot] <= next_freq_current;
-      next_rate[slot] <= next_rate_current;
-    end
-    if (rate_hit && !rate_is_stale) begin
-      next_freq[write_slot] <= rate_write.carrier_freq;
-      next_rate[write_slot] <= rate_write.code_rate;
     end
   end
 
@@ -582,21 +376,6 @@ module chp_corr_slice
     latch <= latch_held;
     latch.carrier_cycles <= latch_held.carrier_cycles
         + {{(PhaseWidth - 2){latch_held_step[1]}}, latch_held_step};
-  end
-
-  // Follow the slot RAM. An arm of a start loads the start settings of its pending slot, and later
-  // writes to that slot reach them too, because they can arrive before the start sample.
-  always_ff @(posedge clk) begin
-    if (update_hit) begin
-      run_slot[update_channel[1:0]][update_slot] <= update_record.run;
-      if (update_slot == start_parity[update_channel[1:0]]) begin
-        start_slot[update_channel[1:0]] <= update_record.start;
-      end
-    end
-    if (arm_hit && arm_starts) begin
-      start_slot[arm_slot]   <= arm_record.start;
-      start_parity[arm_slot] <= ~generation[arm_slot][0];
-    end
   end
 
   // Register the first datapath stage
@@ -635,16 +414,16 @@ module chp_corr_slice
     end
     if (NumAntennas > 1) begin
       for (int index = 1; index < SlotsPerSlice; index += 2) begin
-        slot_slave[index] = running[index-1] && run_slot[index-1][generation[index-1][0]].pair;
+        slot_slave[index] = running[index-1] && master_pair[index/2];
       end
     end
   end
 
-  // The pair bit of an arm, the generation of a rate write, the start sample at a start and the
-  // pending settings other than the initial states are not needed here
+  // An arm reads only the start settings of its slot. The ring's carry and wrap, and the slot
+  // control that only the checkers read, are kept under these names for them.
   logic unused;
   assign unused = ^{
-    code_epoch, arm.pair, rate_write.generation, start_cfg.start, pending_cfg, arm_record.run
+    arm_record.run, chip_carry, wrap, start_hit, start_increments, arm_retask, abort_pending, start_parity
   };
 
 endmodule
