@@ -658,11 +658,99 @@ The slice is still over budget, and twelve slices alone exceed the 260,000 cells
 took the configuration slots out of the slices, which had 51,281 cells and 6,939 flops before in the
 same target, but the working copies described under Slot store remain, 21,888 bits at full size.
 
-The collector and the latch stream add 35,616 flops of dump and latch registers. They stay in flops
-because every slice hands over one dump and one latch record in the same cycle, so up to 48 records
-arrive within four cycles. One RAM port would leave 44 of them waiting in holding registers, as
-many flops as the registers they replace, and a RAM per slice would hold four words, far below the
-smallest macro (see the memories document).
+The collector and the latch stream add 35,616 flops of dump and latch registers, which stay in
+flops for the reasons given under Storage.
+
+Storage
+-------
+
+The architecture requires every per-channel or per-record array of more than 4,096 bits at full
+size to go through ``chp_ram_1p`` or ``chp_ram_2p``. Three arrays of the correlator do not, and for
+them the rule is unmet. Each was priced against the RAM arrangements that give it the bandwidth it
+needs (one or more banks, wide words written through the macros' bit masks, staggered slices, and a
+staging buffer in front of a RAM). For all three the cheapest of them costs more area than the flops,
+so the flops were kept.
+
+The prices use the macro areas of the memories document and these cells of the IHP SG13G2 standard
+cell library (typical Liberty file): ``sg13g2_dfrbpq_1`` 48.99 µm², ``sg13g2_mux2_1`` 18.14 µm² and
+``sg13g2_mux4_1`` 38.10 µm². The library has no enable flop, so a stored bit that is written on
+demand costs a flop and a 2:1 multiplexer, 67.13 µm². Reading one of 48 words takes 16
+``sg13g2_mux4_1`` per output bit. Per bit of write width, the cheapest macro is the 1P 64x64
+(788.9 µm²) for a single port and the 2P 64x32 (1,644 µm²) for a read beside a write.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Bits at full size
+     - Bandwidth needed
+     - Cheapest RAM arrangement
+     - Its area (µm²)
+     - Flop area (µm²)
+   * - Dump registers (``chp_corr_collector``)
+     - 48 × 512
+     - 12 dumps a cycle for 4 cycles
+     - 8 × 1P 64x64 (one dump a word) and 44 staged dumps in flops
+     - 1,916,280 before multiplexers
+     - 1,961,990
+   * - Latch registers (``chp_corr_latch``)
+     - 48 × 230
+     - 12 records a cycle for 4 cycles
+     - 4 × 1P 64x64 (one record a word) and 44 staged records in flops
+     - 881,340 before multiplexers
+     - 881,363
+   * - Working copies (``chp_corr_slot_copies``)
+     - 48 × 456
+     - 12 × 232 bits of run settings read in every cycle, beside slot writes
+     - 87 × 2P 64x32 for the run settings, one word per slot index across the slices
+     - 4,578,027 for the run settings alone
+     - 1,469,403 before multiplexers
+
+The flop areas of the dump and latch registers include their enables and the 48:1 read
+multiplexer (312,135 and 140,217 µm²).
+
+Dump registers
+~~~~~~~~~~~~~~
+
+All four slots of a slice can end a code period on the same sample, and nothing in the
+specification keeps the channels apart, so 48 dumps can arrive in four consecutive cycles
+(``corr_array_bunched`` does this). In each of those cycles every slice processes the same slot
+index, so twelve dumps arrive together. A RAM of one dump per word takes one of them a cycle and
+leaves 44 waiting, and no smaller bound on the staging holds. That staging (22,528 bits) with the
+RAM costs 1,916,280 µm² before the multiplexers that steer twelve dumps a cycle into the staging
+and one a cycle out of it. The second of these alone is about as large as the flops' read
+multiplexer, so the arrangement exceeds the flops' 1,961,990 µm². Taking twelve dumps in one cycle
+without staging needs 6,144 bits of write width, either twelve banks of 8 × 1P 64x64 or one word
+per slot index with a 512-bit lane per slice written through the bit masks. Both come to 96 macros
+(4,846,944 µm²) holding 24,576 bits. Staggering the slices changes which dumps meet but not how many,
+because every slice processes one slot in every cycle. In general each bit of RAM write width costs
+788.9 µm² and saves at most four staged bits (268.5 µm²) over the four-cycle burst, so the sum only
+grows as a RAM is widened, and the flops are the cheapest arrangement.
+
+Latch registers
+~~~~~~~~~~~~~~~
+
+Every channel latches on the same sample, so the burst of twelve records a cycle for four cycles
+happens at every measurement epoch, not only in a worst case. A slot's latched state stays in the
+channel ring only until its next processing cycle four cycles later, so the slices cannot hand it
+over more slowly without staging of their own. One RAM with a staging buffer of 44 records comes
+to 881,340 µm² before the staging's multiplexers, the same as the flops with their read multiplexer
+(881,363 µm²), so any multiplexer puts it above them. A second bank saves four staged records
+(61,763 µm²) for 201,956 µm² of macros, and one word per slot index with a lane per slice needs
+44 × 1P 64x64 (2,221,516 µm²).
+
+Working copies of the slot RAM
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In every cycle each slice reads the run settings of the slot it processes, from the active slot or,
+at a start, the pending one, together with the pending slot's initial states, its start settings
+and the start sample of the next slot. A commit can switch at a code epoch two cycles after its arm
+in all twelve slices at once. One slice's copies are 1,824 bits, under the size at which the RAM
+wrapper uses macros, so only a RAM shared by the slices could meet the rule. Because every slice
+processes the same slot index in a cycle, one word per slot index holding both slots of that index
+for every slice serves all twelve reads of the run settings at one address. It needs 2,784 bits of
+read width beside a write port for the slot store, 87 two-port 64x32 macros, and the start settings
+need a second such RAM. The run settings alone cost three times the flops of all the copies.
 
 Verification
 ------------

@@ -210,7 +210,8 @@ a rate one RAM port can take.
 The correlator's configuration slots are held in ``core.corr.slots.ram``, but each slice also keeps
 working copies of part of them in flops, 21,888 bits at full size (see :doc:`correlator`). A commit
 can switch two cycles after its arm in all twelve slices at once, which one read port cannot serve,
-so these copies are the third array over 4,096 bits outside the storage rule.
+so these copies are the third array over 4,096 bits outside the storage rule. The Storage section
+of :doc:`correlator` prices the RAM arrangements for all three against their flops.
 
 Simulation models
 -----------------
