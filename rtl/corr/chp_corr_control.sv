@@ -3,7 +3,9 @@
 module chp_corr_control
   import chp_pkg::*;
   import chp_corr_pkg::*;
-(
+#(
+    parameter int unsigned NumAntennas = 1
+) (
     input logic clk,
     input logic rst,
     input logic [ChannelWidth-3:0] slice_index,
@@ -14,7 +16,7 @@ module chp_corr_control
     input rx_time_t         sample_index,
     input logic             tick,
     input rx_time_t         tick_index,
-    input logic             slave_mode,
+    input logic             do_slave,
     input logic             boundary,
     input start_cfg_t       start_cfg,
 
@@ -36,7 +38,6 @@ module chp_corr_control
 
     // Decisions of the processing cycle
     output logic                         start_hit,
-    output logic                         do_slave,
     output logic                         do_start,
     output logic                         processing,
     output logic                         use_parity,
@@ -89,6 +90,8 @@ module chp_corr_control
   generation_t generation_plus_one;
   task_num_t task_plus_one;
 
+  logic slave_cycle;
+  logic [SlotsPerSlice-1:0] slave_slots;
   logic [1:0] slot;
   logic do_abort;
   logic do_run;
@@ -112,14 +115,18 @@ module chp_corr_control
     return {slice_index, slot_index};
   endfunction
 
+  // Hold the pair inputs at zero in the single build. Synthesis keeps this module's boundary, so it
+  // would not see that the slice drives them with constants.
+  assign slave_cycle = NumAntennas > 1 && do_slave;
+  assign slave_slots = NumAntennas > 1 ? slave : '0;
+
   // Decode the processing cycle
   always_comb begin
     slot = proc_slot;
     do_abort = proc_valid && abort_pending[slot];
-    do_slave = proc_valid && !do_abort && slave_mode;
-    do_start = proc_valid && !do_abort && !do_slave && start_hit;
-    do_run = proc_valid && !do_abort && !do_slave && !start_hit && running[slot];
-    do_idle_switch = proc_valid && !do_abort && !do_slave && !start_hit && !running[slot]
+    do_start = proc_valid && !do_abort && !slave_cycle && start_hit;
+    do_run = proc_valid && !do_abort && !slave_cycle && !start_hit && running[slot];
+    do_idle_switch = proc_valid && !do_abort && !slave_cycle && !start_hit && !running[slot]
         && armed[slot];
     processing = do_start || do_run;
     use_parity = generation[slot][0] ^ (do_start && start_increments[slot]);
@@ -168,7 +175,7 @@ module chp_corr_control
   assign arm_slot = arm.channel[1:0];
   assign write_slot = rate_write.channel[1:0];
   assign rate_is_stale = rate_write.task_num != task_num[write_slot] || !running[write_slot]
-      || slave[write_slot];
+      || slave_slots[write_slot];
   assign rate_boundary_now = boundary && slot == write_slot;
   assign rate_target = rate_write.epoch + 1'b1;
 
@@ -206,7 +213,7 @@ module chp_corr_control
       rate_missed <= 1'b0;
 
       // Apply the processing cycle
-      if (proc_valid) slave_fresh[slot] <= !do_slave;
+      if (proc_valid) slave_fresh[slot] <= !slave_cycle;
       if (do_abort) begin
         abort_pending[slot] <= 1'b0;
         running[slot] <= 1'b0;

@@ -167,6 +167,7 @@ module chp_corr_slice
   assign slot = proc_slot;
   assign slave_mode = NumAntennas > 1 && slot[0] && stage1_valid && stage1.pair
       && !stage1.meta.slave;
+  assign do_slave = proc_valid && !abort_pending[slot] && slave_mode;
 
   always_comb begin
     for (int index = 0; index < SlotsPerSlice; index++) begin
@@ -174,7 +175,9 @@ module chp_corr_slice
     end
   end
 
-  chp_corr_control control (
+  chp_corr_control #(
+      .NumAntennas(NumAntennas)
+  ) control (
       .clk(clk),
       .rst(rst),
       .slice_index(slice_index),
@@ -183,7 +186,7 @@ module chp_corr_slice
       .sample_index(sample_index),
       .tick(tick),
       .tick_index(tick_index),
-      .slave_mode(slave_mode),
+      .do_slave(do_slave),
       .boundary(boundary),
       .start_cfg(start_cfg),
       .next_slot(next_slot),
@@ -199,7 +202,6 @@ module chp_corr_slice
       .rate_write(rate_write),
       .slave(slot_slave),
       .start_hit(start_hit),
-      .do_slave(do_slave),
       .do_start(do_start),
       .processing(processing),
       .use_parity(use_parity),
@@ -423,7 +425,7 @@ module chp_corr_slice
   // control that only the checkers read, are kept under these names for them.
   logic unused;
   assign unused = ^{
-    arm_record.run, chip_carry, wrap, start_hit, start_increments, arm_retask, abort_pending, start_parity
+    arm_record.run, chip_carry, wrap, start_hit, start_increments, arm_retask, start_parity
   };
 
 endmodule

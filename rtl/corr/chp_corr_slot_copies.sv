@@ -74,7 +74,7 @@ module chp_corr_slot_copies
     end
   end
 
-  // Only the initial states of the pending slot are read, and the odd parities only by the checker
+  // Only the initial states of the pending slot are read, and only the parities of even slots
   logic unused;
   assign unused = ^{active_parity, pending_cfg.xa_taps, pending_cfg.xbi_taps, pending_cfg.xbq_taps,
       pending_cfg.code_length, pending_cfg.xa_short, pending_cfg.spacing, pending_cfg.antenna,
