@@ -642,8 +642,8 @@ the budgets of the architecture. Cells are standard cells, macros excluded.
      - Macros
      - Budget (cells)
    * - ``chp_corr_slice`` (``UNIT=chp_corr_slice``)
-     - 37,784
-     - 6,047
+     - 36,307
+     - 6,054
      - 0
      - 20,000
    * - ``chp_corr_slots`` (``UNIT=chp_corr_slots``)
@@ -656,7 +656,11 @@ The slice is still over budget, and twelve slices alone exceed the 260,000 cells
 ``chp_corr``. Its largest flop groups are the accumulators (1,568), the run settings of both slots
 (928), the channel ring (928) and the start settings of one slot per channel (896). The slot RAM
 took the configuration slots out of the slices, which had 51,281 cells and 6,939 flops before in the
-same target, but the working copies described under Slot store remain, 21,888 bits at full size.
+same target, but the working copies described under Slot store remain, 21,888 bits at full size. The
+split of the slice into the modules of the Structure section took it from 37,784 cells and 6,047
+flops to the figures above. Synthesis keeps every module boundary, so the four flops of
+``chp_corr_control`` that record a slave's first cycle stay in the single build, where nothing reads
+them.
 
 The collector and the latch stream add 35,616 flops of dump and latch registers, which stay in
 flops for the reasons given under Storage.
@@ -664,12 +668,12 @@ flops for the reasons given under Storage.
 Storage
 -------
 
-The architecture requires every per-channel or per-record array of more than 4,096 bits at full
-size to go through ``chp_ram_1p`` or ``chp_ram_2p``. Three arrays of the correlator do not, and for
-them the rule is unmet. Each was priced against the RAM arrangements that give it the bandwidth it
-needs (one or more banks, wide words written through the macros' bit masks, staggered slices, and a
-staging buffer in front of a RAM). For all three the cheapest of them costs more area than the flops,
-so the flops were kept.
+The architecture requires every per-channel or per-record array of more than 4,096 bits at full size
+to go through ``chp_ram_1p`` or ``chp_ram_2p``. Three arrays of the correlator do not, and for them
+the rule is unmet. Each was priced against the RAM arrangements that give it the bandwidth it needs
+(one or more banks, wide words written through the macros' bit masks, staggered slices, and a
+staging buffer in front of a RAM). For all three the cheapest of them costs more area than the
+flops, so the flops were kept.
 
 The prices use the macro areas of the memories document and these cells of the IHP SG13G2 standard
 cell library (typical Liberty file): ``sg13g2_dfrbpq_1`` 48.99 µm², ``sg13g2_mux2_1`` 18.14 µm² and
@@ -712,20 +716,20 @@ multiplexer (312,135 and 140,217 µm²).
 Dump registers
 ~~~~~~~~~~~~~~
 
-All four slots of a slice can end a code period on the same sample, and nothing in the
-specification keeps the channels apart, so 48 dumps can arrive in four consecutive cycles
-(``corr_array_bunched`` does this). In each of those cycles every slice processes the same slot
-index, so twelve dumps arrive together. A RAM of one dump per word takes one of them a cycle and
-leaves 44 waiting, and no smaller bound on the staging holds. That staging (22,528 bits) with the
-RAM costs 1,916,280 µm² before the multiplexers that steer twelve dumps a cycle into the staging
-and one a cycle out of it. The second of these alone is about as large as the flops' read
-multiplexer, so the arrangement exceeds the flops' 1,961,990 µm². Taking twelve dumps in one cycle
-without staging needs 6,144 bits of write width, either twelve banks of 8 × 1P 64x64 or one word
-per slot index with a 512-bit lane per slice written through the bit masks. Both come to 96 macros
-(4,846,944 µm²) holding 24,576 bits. Staggering the slices changes which dumps meet but not how many,
-because every slice processes one slot in every cycle. In general each bit of RAM write width costs
-788.9 µm² and saves at most four staged bits (268.5 µm²) over the four-cycle burst, so the sum only
-grows as a RAM is widened, and the flops are the cheapest arrangement.
+All four slots of a slice can end a code period on the same sample, and nothing in the specification
+keeps the channels apart, so 48 dumps can arrive in four consecutive cycles (``corr_array_bunched``
+does this). In each of those cycles every slice processes the same slot index, so twelve dumps
+arrive together. A RAM of one dump per word takes one of them a cycle and leaves 44 waiting, and no
+smaller bound on the staging holds. That staging (22,528 bits) with the RAM costs 1,916,280 µm²
+before the multiplexers that steer twelve dumps a cycle into the staging and one a cycle out of it.
+The second of these alone is about as large as the flops' read multiplexer, so the arrangement
+exceeds the flops' 1,961,990 µm². Taking twelve dumps in one cycle without staging needs 6,144 bits
+of write width, either twelve banks of 8 × 1P 64x64 or one word per slot index with a 512-bit lane
+per slice written through the bit masks. Both come to 96 macros (4,846,944 µm²) holding 24,576 bits.
+Staggering the slices changes which dumps meet but not how many, because every slice processes one
+slot in every cycle. In general each bit of RAM write width costs 788.9 µm² and saves at most four
+staged bits (268.5 µm²) over the four-cycle burst, so the sum only grows as a RAM is widened, and
+the flops are the cheapest arrangement.
 
 Latch registers
 ~~~~~~~~~~~~~~~

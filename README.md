@@ -120,7 +120,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | Standard cells of `chp_dma` at full size | 15,000 | 24,403 | `make synth_unit UNIT=chp_dma` |
 | Standard cells of `chp_loop` with the Kalman program at full size | 50,000 | 48,185 | `make synth_unit UNIT=chp_loop` |
 | Standard cells of `chp_idu` at full size | 40,000 | 102,012 | `make synth_unit UNIT=chp_idu` |
-| Standard cells of one correlator slice | about 20,000 | 37,784 | `make synth_unit UNIT=chp_corr_slice` |
+| Standard cells of one correlator slice | about 20,000 | 36,307 | `make synth_unit UNIT=chp_corr_slice` |
 | Standard cells of `chp_regs` at full size | 15,000 | 24,878 | `make synth_unit UNIT=chp_regs` |
 | Standard cells of `chp_seq` at full size | 15,000 | 14,642 | `make synth_unit UNIT=chp_seq` |
 
