@@ -11,6 +11,8 @@ rtl/acq/chp_acq_peaks.sv
 rtl/acq/chp_acq_source.sv
 rtl/acq/chp_acq_sink.sv
 rtl/acq/chp_acq_spectrum.sv
+rtl/acq/chp_acq_schedule.sv
+rtl/acq/chp_acq_report.sv
 rtl/acq/chp_acq_control.sv
 rtl/acq/chp_acq_csr.sv
 rtl/acq/chp_acq.sv

@@ -86,19 +86,7 @@ module chp_acq_control
     StateRequestSetup = 4'd13
   } state_e;
 
-  typedef enum logic [2:0] {
-    StepFirst    = 3'd0,
-    StepForward  = 3'd1,
-    StepInverse0 = 3'd2,
-    StepInverse1 = 3'd3,
-    StepZero     = 3'd4,
-    StepDone     = 3'd5,
-    StepCode     = 3'd6,
-    StepFiller   = 3'd7
-  } step_e;
-
   state_e state;
-  step_e step;
   logic request;
   logic refining;
   logic code_pending;
@@ -114,33 +102,16 @@ module chp_acq_control
   logic fft_seen;
   logic product_seen;
   logic sum_seen;
-  localparam int unsigned RecordGap = 64;
-  localparam int unsigned RecordGapWidth = $clog2(RecordGap + 1);
-  logic [RecordGapWidth-1:0] record_gap;
-  record_t second_record;
   logic settings_ok;
   logic start_code;
   logic start_search;
   logic start_request;
   logic check_failed;
   logic active_valid;
-  logic [11:0] flags;
   acq_request_t request_payload;
 
-  // Forward and inverse pair counters
-  logic [BinWidth-1:0] forward_bin;
-  logic [BlockWidth:0] forward_block;
-  logic [StrideWidth-1:0] forward_sample;
-  logic signed [PhaseWidth-1:0] forward_frequency;
-  logic forward_buffer;
-  logic forward_done;
-  logic [BinWidth-1:0] inverse_bin;
-  logic [BlockWidth:0] inverse_block;
-  logic [LagWidth-1:0] inverse_offset;
-  logic inverse_buffer;
-  logic inverse_last;
-  logic single_pair;
-  logic filler_needed;
+  logic schedule_done;
+  acq_result_t answer;
 
   // Divider
   logic divide_start;
@@ -193,101 +164,29 @@ module chp_acq_control
     error_set[AcqIrqDoneBit] = result_write;
   end
 
-  // Offer the pass of the current step
-  always_comb begin
-    pass = '0;
-    pass_valid = state == StateRun || (state == StateCode && step != StepDone);
-    pass.refine = refining;
-    case (step)
-      StepCode: pass.kind = PassCode;
-      StepFirst: pass.kind = PassForward;
-      StepForward:
-      pass.kind = !forward_done ? PassForward : filler_needed ? PassZero : PassInverse0;
-      StepFiller: pass.kind = PassZero;
-      StepInverse0: pass.kind = PassInverse0;
-      StepInverse1: pass.kind = PassInverse1;
-      StepZero: pass.kind = PassZero;
-      default: pass_valid = 1'b0;
-    endcase
-    if (pass.kind == PassForward) begin
-      pass.buffer = forward_buffer;
-      pass.bin = forward_bin;
-      pass.start_sample = forward_sample;
-      pass.frequency = forward_frequency;
-    end else begin
-      pass.buffer = inverse_buffer;
-      pass.bin = inverse_bin;
-      pass.first_block = inverse_block == '0;
-      pass.last_block = inverse_block + 1'b1 == active.blocks;
-      pass.offset = inverse_offset;
-    end
-  end
-
-  // The first inverse pass of a run reads the buffer that the first forward pass is still
-  // writing, so a zero pass goes between them where the write queue cannot cover it
-  assign single_pair   = bin_count == BinWidth'(1) && active.blocks == (BlockWidth + 1)'(1);
-  assign filler_needed = inverse_bin == '0 && inverse_block == '0 && (FillerPass || single_pair);
-  assign inverse_last  = inverse_block + 1'b1 == active.blocks && inverse_bin + 1'b1 == bin_count;
-
-  // Step through the passes: F(0), then F(n + 1), I0(n), I1(n) for every pair, then one zero pass
-  always_ff @(posedge clk) begin
-    if (rst || state == StateIdle || state == StatePrime || state == StateCheck) begin
-      step <= state == StateIdle ? StepCode : StepFirst;
-      forward_bin <= '0;
-      forward_block <= '0;
-      forward_sample <= '0;
-      forward_frequency <= bin_first;
-      forward_buffer <= 1'b0;
-      forward_done <= 1'b0;
-      inverse_bin <= '0;
-      inverse_block <= '0;
-      inverse_offset <= '0;
-      inverse_buffer <= 1'b0;
-    end else if (pass_valid && pass_take) begin
-      if (pass.kind == PassForward) begin
-        forward_buffer <= !forward_buffer;
-        if (forward_block + 1'b1 == active.blocks) begin
-          forward_block <= '0;
-          forward_sample <= '0;
-          forward_bin <= forward_bin + 1'b1;
-          forward_frequency <= forward_frequency + active.freq_step;
-          forward_done <= forward_bin + 1'b1 == bin_count;
-        end else begin
-          forward_block  <= forward_block + 1'b1;
-          forward_sample <= forward_sample + active.stride;
-        end
-      end
-      if (pass.kind == PassInverse1) begin
-        inverse_buffer <= !inverse_buffer;
-        if (inverse_block + 1'b1 == active.blocks) begin
-          inverse_block <= '0;
-          inverse_offset <= '0;
-          inverse_bin <= inverse_bin + 1'b1;
-        end else begin
-          inverse_block <= inverse_block + 1'b1;
-          inverse_offset <= 32'(inverse_offset) + 32'(stride_mod) >= CodeLength
-                            ? LagWidth'(32'(inverse_offset) + 32'(stride_mod) - CodeLength)
-                            : inverse_offset + LagWidth'(stride_mod);
-        end
-      end
-      case (step)
-        StepCode: step <= StepZero;
-        StepFirst: step <= StepForward;
-        StepForward: begin
-          if (!forward_done) begin
-            step <= filler_needed ? StepFiller : StepInverse0;
-          end else begin
-            step <= filler_needed ? StepInverse0 : StepInverse1;
-          end
-        end
-        StepFiller: step <= StepInverse0;
-        StepInverse0: step <= StepInverse1;
-        StepInverse1: step <= inverse_last ? StepZero : StepForward;
-        StepZero: step <= StepDone;
-        default: ;
-      endcase
-    end
-  end
+  // Schedule the passes of the job
+  chp_acq_schedule #(
+      .CodeLength(CodeLength),
+      .FillerPass(FillerPass)
+  ) schedule (
+      .clk(clk),
+      .rst(rst),
+      .restart(state == StateIdle || state == StatePrime || state == StateCheck),
+      .restart_code(state == StateIdle),
+      .code_running(state == StateCode),
+      .search_running(state == StateRun),
+      .refining(refining),
+      .bin_first(bin_first),
+      .bin_count(bin_count),
+      .blocks(active.blocks),
+      .freq_step(active.freq_step),
+      .stride(active.stride),
+      .stride_mod(stride_mod),
+      .pass_valid(pass_valid),
+      .pass(pass),
+      .pass_take(pass_take),
+      .done(schedule_done)
+  );
 
   assign fetch_bins = bin_count;
   assign refine_lag = peaks[0].lag;
@@ -399,7 +298,7 @@ module chp_acq_control
 
         // Code spectrum: one code pass and one zero pass to push it out
         StateCode: begin
-          if (step == StepDone && !source_busy && !sink_pending) begin
+          if (schedule_done && !source_busy && !sink_pending) begin
             code_ready <= 1'b1;
             state <= code_pending ? StateCapture : StateIdle;
             code_pending <= 1'b0;
@@ -466,7 +365,7 @@ module chp_acq_control
         end
 
         StateRun: begin
-          if (step == StepDone && !source_busy && !sink_pending) begin
+          if (schedule_done && !source_busy && !sink_pending) begin
             if (refining) begin
               state <= StateRatio;
             end else begin
@@ -551,122 +450,36 @@ module chp_acq_control
       .quotient(quotient)
   );
 
-  // Gather the result as the job ends
-  always_comb begin
-    result = '0;
-    if (!range_failed) begin
-      result.peaks = peaks;
-      result.peak_valid = peak_valid;
-      result.floor_sum = floor_sum;
-      result.floor_mean = floor_mean;
-      result.ratio = ratio;
-      result.below = refining ? below : '0;
-      result.above = refining ? above : '0;
-      result.peak_frequency = peak_frequency;
-      result.fft_overflow = fft_seen;
-      result.product_saturation = product_seen;
-      result.sum_saturation = sum_seen;
-      result.refined = refining;
-    end
-    result.cycles = cycles;
-    result.snapshot_time = snapshot_time;
-    result.named = active.named;
-    result.channel = active.channel;
-  end
+  // Report the finished job
+  chp_acq_report reporter (
+      .clk(clk),
+      .rst(rst),
+      .report(state == StateReport),
+      .range_failed(range_failed),
+      .refining(refining),
+      .active_record(active.record),
+      .active_named(active.named),
+      .active_channel(active.channel),
+      .cycles(cycles),
+      .jobs(jobs[15:0]),
+      .snapshot_time(snapshot_time),
+      .peaks(peaks),
+      .peak_valid(peak_valid),
+      .floor_sum(floor_sum),
+      .floor_mean(floor_mean),
+      .ratio(ratio),
+      .below(below),
+      .above(above),
+      .peak_frequency(peak_frequency),
+      .fft_seen(fft_seen),
+      .product_seen(product_seen),
+      .sum_seen(sum_seen),
+      .result(result),
+      .answer(answer),
+      .records(records)
+  );
 
-  always_ff @(posedge clk) begin
-    if (state == StateReport) begin
-      acq_results.payload <= '{
-          named_channel: active.named,
-          channel: active.channel,
-          snapshot_time: snapshot_time,
-          lag: result.peaks[0].lag,
-          carrier_freq: result.peak_frequency,
-          peak_power: result.peaks[0].power,
-          early_power: result.peaks[0].early,
-          late_power: result.peaks[0].late,
-          below_power: result.below,
-          above_power: result.above,
-          floor_power: result.floor_mean
-      };
-    end
-  end
-
-  assign flags = {
-    result.peak_valid,
-    3'd0,
-    result.named,
-    result.refined,
-    result.sum_saturation,
-    result.product_saturation,
-    result.fft_overflow
-  };
-
-  // Two records per finished job. The second waits RecordGap cycles, because the DMA takes one
-  // record per source into its landing register and needs up to 56 cycles to free it.
-  record_t first_record;
-  record_t second_record_next;
-  logic record_first;
-
-  // Take the second record's words a cycle after the first, when the cycle count is final
-  logic record_capture;
-
-  assign record_first = state == StateReport && active.record && !range_failed;
-
-  always_comb begin
-    first_record = '0;
-    first_record.header.record_type = RecordAcquisition;
-    first_record.header.channel = active.named ? 8'(active.channel) : 8'hFF;
-    first_record.header.sequence_num = jobs[15:0] + 1'b1;
-    first_record.header.flags = {13'd0, refining, active.named, 1'b0};
-    first_record.time_stamp = snapshot_time;
-    first_record.payload[0] = {result.peaks[1].power, result.peaks[0].power};
-    first_record.payload[1] = {result.peaks[3].power, result.peaks[2].power};
-    for (int unsigned p = 0; p < Peaks; p++) begin
-      first_record.payload[2][16*p+:16] = 16'(result.peaks[p].lag);
-      first_record.payload[3][8*p+:8]   = 8'(result.peaks[p].bin);
-    end
-    first_record.payload[3][47:32] = result.ratio;
-    first_record.payload[3][63:48] = 16'(flags);
-    first_record.payload[4] = {result.peak_frequency, result.floor_mean};
-    first_record.payload[5] = {result.above, result.below};
-
-    second_record_next = first_record;
-    second_record_next.header.sequence_num = jobs[15:0];
-    second_record_next.header.flags[0] = 1'b1;
-    for (int unsigned p = 0; p < Peaks; p++) begin
-      second_record_next.payload[p] = {result.peaks[p].late, result.peaks[p].early};
-    end
-    second_record_next.payload[4] = 64'(floor_sum);
-    second_record_next.payload[5] = 64'(result.cycles);
-  end
-
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      records.valid <= 1'b0;
-      records.record <= '0;
-      second_record <= '0;
-      record_capture <= 1'b0;
-      record_gap <= '0;
-    end else begin
-      records.valid <= 1'b0;
-      if (record_gap != '0) begin
-        record_gap <= record_gap - 1'b1;
-      end
-      record_capture <= record_first;
-      if (record_capture) begin
-        second_record <= second_record_next;
-      end
-      if (record_first) begin
-        records.valid <= 1'b1;
-        records.record <= first_record;
-        record_gap <= RecordGapWidth'(RecordGap);
-      end else if (record_gap == RecordGapWidth'(1)) begin
-        records.valid <= 1'b1;
-        records.record <= second_record;
-      end
-    end
-  end
+  assign acq_results.payload = answer;
 
   assign busy = state != StateIdle;
   assign request_running = request;
