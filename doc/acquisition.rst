@@ -467,6 +467,45 @@ Result registers change only when a job finishes, all in the same cycle, and kee
 the next one finishes. The interrupt cause of the window is a pulse whenever a bit of ``AcqError``
 goes from clear to set while its enable is set. It sets ``IrqAcq`` in ``RegIrqStatus``.
 
+Structure
+---------
+
+``chp_acq`` joins the parts below, one module to a file in ``rtl/acq``. The FFT and its own modules
+are described in the FFT document.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``chp_acq``
+     - ports, engine soft reset, the stores and the FFT
+   * - ``chp_acq_csr``
+     - register window, commands, result registers, interrupt cause
+   * - ``chp_acq_control``
+     - command and request sequencing, snapshot claim, range check, peak frequency, refine job,
+       ratio and floor division, error causes
+   * - ``chp_acq_schedule``
+     - pass order of a job and the bin, block, buffer and lag offset of each pass
+   * - ``chp_acq_report``
+     - result of a finished job, the result to the sequencer and the two records
+   * - ``chp_acq_source``
+     - FFT input streams, which are the snapshot reads and their rotation, the code generators and
+       the spectrum products
+   * - ``chp_acq_sink``
+     - FFT output handling, which covers the spectrum writes, the power of each lag, the
+       non-coherent sums and the feed of the peak list
+   * - ``chp_acq_spectrum``
+     - spectrum and code spectrum stores
+   * - ``chp_acq_peaks``
+     - streaming top-4 peak list with neighbour exclusion
+   * - ``chp_acq_multiply``
+     - two-stage signed multiplier
+   * - ``chp_acq_divide``
+     - sequential divider for the ratio and the floor mean
+   * - ``chp_acq_checker``
+     - assertions, bound to ``chp_acq``
+
 Ports
 -----
 

@@ -387,6 +387,39 @@ a register write takes effect in one cycle, the order of a register write and a 
 same cycle is free: the record may see the old or the new value of ``DMA_RING_MAP``, ``RING_CONTROL``
 or ``RING_READ_INDEX``.
 
+Structure
+---------
+
+``chp_dma`` holds the soft-reset sequence and joins the parts below, one module to a file in
+``rtl/dma``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``chp_dma``
+     - ports, soft-reset sequence, the four rings, and the write index that a response advances
+   * - ``chp_dma_records``
+     - landing registers, mover, record buffer RAM with the export buffer, slot kill bits
+   * - ``chp_dma_arbiter``
+     - round-robin choice of a source, look-ahead of the chosen ring's issue index, burst or discard
+       decision, export burst start
+   * - ``chp_dma_writer``
+     - AXI4 write address, beat reads from the record buffer, beat queue, outstanding bursts and
+       their responses, idle read channel
+   * - ``chp_dma_export``
+     - snapshot export burst planning
+   * - ``chp_dma_ring``
+     - layout, indices, error, fill interrupt cause and drop counter of one ring
+   * - ``chp_dma_csr``
+     - register decode and read values, ``DMA_RING_MAP``, interrupt status and enable, source drop
+       counters
+   * - ``chp_dma_abort``
+     - commit done, abort marks, abort queue with its batch acknowledge, ``DMA_ABORT_DROPS``
+   * - ``chp_dma_checker``
+     - assertions, bound to ``chp_dma``
+
 Ports
 -----
 

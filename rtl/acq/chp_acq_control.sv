@@ -1,4 +1,4 @@
-// Command sequencing and pass schedule of the acquisition engine
+// Command sequencing of the acquisition engine
 
 module chp_acq_control
   import chp_pkg::*;

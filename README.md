@@ -148,8 +148,8 @@ Features not complete:
 Known weaknesses:
 
 - The CI run does not finish in the half hour the requirements aim at (see the test section).
-- `rtl/dma/chp_dma.sv` (886 lines) and `rtl/corr/chp_corr_slice.sv` (about 670 lines) are still past
-  the house limit of about 600 lines of logic. The register file was split.
+- `rtl/corr/chp_corr_slice.sv` (about 670 lines) is still past the house limit of about 600 lines of
+  logic. The register file, the DMA and the acquisition control were split.
 - The DMA unit testbench no longer checks `DMA_ABORT_DROPS` against zero after a soft reset when
   aborts are on, because a soft reset keeps the abort marks and a record of a channel aborted before
   it can be dropped after it. The sum over each phase is still checked.
