@@ -507,7 +507,7 @@ Three parts of the logic are shared rather than repeated:
      - 6,769
      - 2
      - ``make synth_unit UNIT=chp_dma``
-   * - Export buffer in the record RAM, slot address added at issue (this version)
+   * - Export buffer in the record RAM, slot address added at issue
      - 24,403
      - 5,540
      - 2
@@ -517,16 +517,28 @@ Three parts of the logic are shared rather than repeated:
      - 5,267
      - 2
      - ``make synth_unit UNIT=chp_dma``
+   * - Same logic split into one module per file (this version)
+     - 24,982
+     - 5,540
+     - 2
+     - ``make synth_unit UNIT=chp_dma``
 
 Moving the export buffer saved about 3,000 cells and the slot addresses about 950 in the rings.
 Moving the abort queue as well removed 1,130 cells of queue and 270 flops, but the record buffer
 and its control grew by more than that, so the queue stays in flops.
 
-Of the 24,403 cells, the record buffer module takes 13,373 and holds 3,962 flops, 3,584 of them in
+The split into files changes no output of the unit, but it raised the count from 24,547 to 24,982
+cells when both trees were synthesized on the same day. The unsplit tree gave 24,547 then rather
+than the 24,403 listed above. With the new modules folded back into ``chp_dma`` for one run, the
+count was 24,823, and between these runs the unchanged record buffer and ring modules moved by up
+to 87 and 61 cells each. So about 280 cells of the difference are the flow's variation from run to
+run, and about 160 come from the module boundaries that synthesis keeps.
+
+Of the 24,982 cells, the record buffer module takes 13,434 and holds 3,962 flops, 3,584 of them in
 the landing registers. Those registers with their hold multiplexers and enable buffers and the
 mover's select take about 9,000 cells, and no arrangement of the logic behind them removes them
-while a source may present a whole record in one cycle. The four rings take 1,047 cells each and
-the abort queue 1,130. The budget can be met only with a record interface on which the source holds
+while a source may present a whole record in one cycle. The four rings take 1,068 cells each and
+the abort queue 1,137. The budget can be met only with a record interface on which the source holds
 its record until the DMA has copied it, so that the mover reads the source's own output register
 beat by beat. That changes every record source and is not made in this version.
 

@@ -117,7 +117,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | Standard cells of the FFT alone (`chp_acq_fft`), 32,768 points | 25,000 (its share of 60,000 for `chp_acq`) | 85,949 | `make fft_area` |
 | Yosys time of the full-size synthesis (`chp_l5_top`, 12 slices) | 1 h | 49 min 34 s on four cores of a loaded machine | `make synth` |
 | Units within their standard-cell budgets at full size | every unit | 5 of 11; 1,432,205 standard cells in all, before this release's area changes (`doc/physical.rst`) | `make synth` |
-| Standard cells of `chp_dma` at full size | 15,000 | 24,403 | `make synth_unit UNIT=chp_dma` |
+| Standard cells of `chp_dma` at full size | 15,000 | 24,982 | `make synth_unit UNIT=chp_dma` |
 | Standard cells of `chp_loop` with the Kalman program at full size | 50,000 | 48,185 | `make synth_unit UNIT=chp_loop` |
 | Standard cells of `chp_idu` at full size | 40,000 | 102,012 | `make synth_unit UNIT=chp_idu` |
 | Standard cells of one correlator slice | about 20,000 | 37,784 | `make synth_unit UNIT=chp_corr_slice` |
@@ -158,7 +158,7 @@ Known weaknesses:
   260,000, `chp_acq` at 188,935 against 60,000 and the IDU at 103,736 against 40,000. The units changed
   after that run give these figures in `make synth_unit`: one correlator slice 37,784 against about
   20,000 (after its configuration slots moved to a slot RAM), `chp_regs` 24,878 against 15,000,
-  `chp_dma` 24,403 against 15,000 and `chp_seq` 14,642 within its 15,000. `chp_idu` gives 102,012 and
+  `chp_dma` 24,982 against 15,000 and `chp_seq` 14,642 within its 15,000. `chp_idu` gives 102,012 and
   `chp_loop` 48,185 in the same target. Three attempts were made on the correlator slice, two on the
   IDU, the FFT, the register file, the DMA and the sequencer. A second attempt at the FFT (delay lines
   of 32 to 128 samples in macros, Booth multipliers) reached 62,930 cells in `make fft_area`; it was
