@@ -20,6 +20,8 @@ module chp_corr_dump_drain_checker
     input logic     [NumChannels-1:0]      full,
     input dump_t    [NumChannels-1:0]      registers,
     input logic     [ IndexWidth-1:0]      last_served,
+    input logic                            copy_valid,
+    input logic     [NumChannels-1:0]      copy_select,
     input logic                            out_valid,
     input channel_t                        out_channel,
     input logic     [  WaitWidth-1:0]      ready_wait,
@@ -33,8 +35,8 @@ module chp_corr_dump_drain_checker
   localparam age_t AgeMax = '1;
 
   // A dump waits for at most one output stage and one pick of every channel, each within the ready
-  // window plus the take cycle
-  localparam int unsigned PickCycles = ReadyWindow + 2;
+  // window plus the take and copy cycles
+  localparam int unsigned PickCycles = ReadyWindow + 3;
   localparam int unsigned DrainBound = 1 + ReadyWindow + PickCycles * NumChannels;
 
   if (DrainBound >= DumpSpacing) begin : gen_bound_check
@@ -79,13 +81,19 @@ module chp_corr_dump_drain_checker
   // Bound the time each stored dump still needs: the rest of the output stage, then one pick for
   // every channel up to and including its own in round-robin order
   bound_t stage_left;
+  logic   copy_ok;
   logic   stage_ok;
   logic   registers_ok;
   logic   drain_ok;
 
   always_comb begin
-    stage_left = out_valid ? bound_t'(ReadyWindow) - bound_t'(ready_wait) : '0;
+    if (out_valid) stage_left = bound_t'(ReadyWindow) - bound_t'(ready_wait);
+    else if (copy_valid) stage_left = bound_t'(ReadyWindow + 1);
+    else stage_left = '0;
     stage_ok = !out_valid || (out_channel == channel_t'(last_served)
+        && bound_t'(age[last_served]) + stage_left <= bound_t'(DrainBound - 1));
+    copy_ok = !copy_valid || (!out_valid && copy_select == NumChannels'(1) << last_served
+        && registers[last_served].channel == channel_t'(last_served)
         && bound_t'(age[last_served]) + stage_left <= bound_t'(DrainBound - 1));
     registers_ok = 1'b1;
     drain_ok = 1'b1;
@@ -109,7 +117,7 @@ module chp_corr_dump_drain_checker
   // Prove the order invariant together with the drain bounds that make it inductive
   dump_order_inductive :
   assert property (@(posedge clk) disable iff (rst)
-    dumps_ok && tracked_ok && stage_ok && registers_ok && drain_ok);
+    dumps_ok && tracked_ok && stage_ok && copy_ok && registers_ok && drain_ok);
 
 endmodule
 
@@ -123,6 +131,8 @@ bind chp_corr chp_corr_dump_drain_checker #(
     .full(dump_full),
     .registers(collector.registers),
     .last_served(collector.last_served),
+    .copy_valid(collector.copy_valid),
+    .copy_select(collector.copy_select),
     .out_valid(dumps.valid),
     .out_channel(dumps.payload.channel),
     .ready_wait(formal_env.ready_wait),

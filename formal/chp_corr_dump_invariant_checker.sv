@@ -16,6 +16,8 @@ module chp_corr_dump_invariant_checker
   input logic [NumChannels-1:0]      full,
   input logic                        take,
   input logic [IndexWidth-1:0]       pick,
+  input logic                        copy_valid,
+  input logic [NumChannels-1:0]      copy_select,
   input logic                        out_valid,
   input logic                        out_ready,
   input dump_t                       out_payload
@@ -73,13 +75,14 @@ module chp_corr_dump_invariant_checker
     end
   end
 
-  // Count a channel's dump in its register and in the output stage
+  // Count a channel's dump in its register, in the copy cycle and in the output stage
   logic tracked_ok;
 
   always_comb begin
     tracked_ok = 1'b1;
     for (int channel = 0; channel < NumChannels; channel++) begin
       if (outstanding[channel] != count_t'(full[channel])
+          + count_t'(copy_valid && copy_select[channel])
           + count_t'(out_valid && int'(out_payload.channel) == channel)) begin
         tracked_ok = 1'b0;
       end
@@ -108,6 +111,8 @@ bind chp_corr chp_corr_dump_invariant_checker #(
   .full(dump_full),
   .take(collector.take),
   .pick(collector.pick),
+  .copy_valid(collector.copy_valid),
+  .copy_select(collector.copy_select),
   .out_valid(dumps.valid),
   .out_ready(dumps.ready),
   .out_payload(dumps.payload)

@@ -16,12 +16,14 @@ module chp_corr_checker
     input logic  [          NumSlices-1:0]      dump_valid,
     input logic  [          NumSlices-1:0][1:0] dump_slot,
     input logic  [        NumChannels-1:0]      dump_full,
-    input logic                                 take,
-    input logic  [$clog2(NumChannels)-1:0]      pick,
     input logic                                 out_valid,
     input logic                                 out_ready,
     input dump_t                                out_payload,
     input logic                                 event_lost,
+    input logic    [          NumSlices-1:0]      switch_in_valid,
+    input switch_t [          NumSlices-1:0]      switch_in,
+    input logic    [          NumSlices-1:0]      abort_in_valid,
+    input switch_t [          NumSlices-1:0]      abort_in,
     input logic                                 latch_overrun,
 
     // Commit requests and channel state
@@ -56,8 +58,22 @@ module chp_corr_checker
     for (int slice = 0; slice < NumSlices; slice++) begin
       int channel;
       channel = slice * SlotsPerSlice + int'(dump_slot[slice]);
-      dump_overruns[slice] = dump_valid[slice] && dump_full[channel]
-          && !(take && int'(pick) == channel);
+      dump_overruns[slice] = dump_valid[slice] && dump_full[channel];
+    end
+  end
+
+  // Each slice reports switches and aborts of its own channels only, which the event store relies on
+  logic events_in_slice;
+
+  always_comb begin
+    events_in_slice = 1'b1;
+    for (int slice = 0; slice < NumSlices; slice++) begin
+      if (switch_in_valid[slice] && int'(switch_in[slice].channel) / SlotsPerSlice != slice) begin
+        events_in_slice = 1'b0;
+      end
+      if (abort_in_valid[slice] && int'(abort_in[slice].channel) / SlotsPerSlice != slice) begin
+        events_in_slice = 1'b0;
+      end
     end
   end
 
@@ -101,6 +117,8 @@ module chp_corr_checker
   assert property (@(posedge clk) disable iff (rst) !event_lost);
   no_latch_overrun :
   assert property (@(posedge clk) disable iff (rst) !latch_overrun);
+  event_channel_in_slice :
+  assert property (@(posedge clk) disable iff (rst) events_in_slice);
 
   // The register file arms a channel only once its previous switch has been reported
   single_arm :
@@ -133,12 +151,14 @@ bind chp_corr chp_corr_checker #(
     .dump_valid(dump_valid),
     .dump_slot(dump_slot),
     .dump_full(dump_full),
-    .take(collector.take),
-    .pick(collector.pick),
     .out_valid(dumps.valid),
     .out_ready(dumps.ready),
     .out_payload(dumps.payload),
     .event_lost(event_lost),
+    .switch_in_valid(switch_valid),
+    .switch_in(switch_event),
+    .abort_in_valid(abort_done_valid),
+    .abort_in(abort_done),
     .latch_overrun(latch_overrun),
     .arm_valid(commit.arm_valid),
     .arm_channel(commit.arm.channel),

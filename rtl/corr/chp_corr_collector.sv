@@ -32,6 +32,8 @@ module chp_corr_collector
   logic found;
   logic [IndexWidth-1:0] pick;
   logic take;
+  logic copy_valid;
+  logic [NumChannels-1:0] copy_select;
   dump_t out_payload;
   dump_t picked;
   logic out_valid;
@@ -49,8 +51,8 @@ module chp_corr_collector
 
   // Take the next full register only into an empty output stage. The sink's ready must not reach the
   // register enables, because it would drive a fan-out of several hundred flops late in the cycle.
-  // One dump every two cycles is far above what the integration unit takes.
-  assign take = found && !out_valid;
+  // One dump every three cycles is far above what the integration unit takes.
+  assign take = found && !out_valid && !copy_valid;
 
   // Find the dumps arriving this cycle and those that get a register, which is free or being taken
   always_comb begin
@@ -61,19 +63,21 @@ module chp_corr_collector
     end
   end
 
-  assign accepted = arriving & (~full | (take ? NumChannels'(1) << pick : '0));
+  assign accepted = arriving & ~full;
 
   always_ff @(posedge clk) begin
     if (rst) begin
       full <= '0;
       overrun <= '0;
       out_valid <= 1'b0;
+      copy_valid <= 1'b0;
       last_served <= IndexWidth'(NumChannels - 1);
     end else begin
       if (dumps.ready) out_valid <= 1'b0;
+      if (copy_valid) out_valid <= 1'b1;
+      copy_valid <= take;
       if (take) begin
         full[pick]  <= 1'b0;
-        out_valid   <= 1'b1;
         last_served <= pick;
       end
 
@@ -90,18 +94,21 @@ module chp_corr_collector
     end
   end
 
-  // Select the picked register. Explicit selects keep the elaborated netlist small, where a
-  // variable index into the packed array would become one wide shifter.
+  // Copy the taken register one cycle after its take, with a registered one-hot select. The select
+  // then comes from flops rather than the picker, because it fans out to every register bit. The
+  // register cannot be written again before the copy, since it was full in the take cycle.
+  always_ff @(posedge clk) copy_select <= NumChannels'(1) << pick;
+
   always_comb begin
     picked = '0;
     for (int channel = 0; channel < NumChannels; channel++) begin
-      if (IndexWidth'(channel) == pick) picked = registers[channel];
+      picked |= copy_select[channel] ? registers[channel] : '0;
     end
   end
 
-  // Capture dumps into free registers and hand the picked one out
+  // Capture dumps into free registers and hand the taken one out
   always_ff @(posedge clk) begin
-    if (take) out_payload <= picked;
+    if (copy_valid) out_payload <= picked;
     for (int slice = 0; slice < NumSlices; slice++) begin
       for (int slot = 0; slot < SlotsPerSlice; slot++) begin
         if (accepted[slice*SlotsPerSlice+slot]) registers[slice*SlotsPerSlice+slot] <= dump[slice];

@@ -55,6 +55,18 @@ module chp_corr_events
       .index(abort_pick)
   );
 
+  // Index each event by its slice and slot. A slice only reports its own channels, so the slice part
+  // of the channel number is known, and each store entry has one possible writer.
+  logic [IndexWidth-1:0] switch_index[NumSlices];
+  logic [IndexWidth-1:0] abort_index[NumSlices];
+
+  always_comb begin
+    for (int slice = 0; slice < NumSlices; slice++) begin
+      switch_index[slice] = IndexWidth'(slice * SlotsPerSlice) + IndexWidth'(switch_in[slice].channel[1:0]);
+      abort_index[slice] = IndexWidth'(slice * SlotsPerSlice) + IndexWidth'(abort_in[slice].channel[1:0]);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (rst) begin
       switch_pending <= '0;
@@ -78,12 +90,12 @@ module chp_corr_events
       end
       for (int slice = 0; slice < NumSlices; slice++) begin
         if (switch_in_valid[slice]) begin
-          switch_pending[switch_in[slice].channel] <= 1'b1;
-          if (switch_pending[switch_in[slice].channel]) lost <= 1'b1;
+          switch_pending[switch_index[slice]] <= 1'b1;
+          if (switch_pending[switch_index[slice]]) lost <= 1'b1;
         end
         if (abort_in_valid[slice]) begin
-          abort_pending[abort_in[slice].channel] <= 1'b1;
-          if (abort_pending[abort_in[slice].channel]) lost <= 1'b1;
+          abort_pending[abort_index[slice]] <= 1'b1;
+          if (abort_pending[abort_index[slice]]) lost <= 1'b1;
         end
       end
     end
@@ -93,8 +105,8 @@ module chp_corr_events
     if (switch_found) switch_event <= switch_store[switch_pick];
     if (abort_found) abort_done <= abort_store[abort_pick];
     for (int slice = 0; slice < NumSlices; slice++) begin
-      if (switch_in_valid[slice]) switch_store[switch_in[slice].channel] <= switch_in[slice];
-      if (abort_in_valid[slice]) abort_store[abort_in[slice].channel] <= abort_in[slice];
+      if (switch_in_valid[slice]) switch_store[switch_index[slice]] <= switch_in[slice];
+      if (abort_in_valid[slice]) abort_store[abort_index[slice]] <= abort_in[slice];
     end
   end
 

@@ -26,6 +26,7 @@ module chp_corr_latch
   latch_t [NumChannels-1:0] registers;
   logic streaming;
   logic [IndexWidth-1:0] index;
+  logic [NumChannels-1:0] index_select;
   latch_t selected;
 
   always_ff @(posedge clk) begin
@@ -38,12 +39,12 @@ module chp_corr_latch
     end
   end
 
-  // Select the register being sent. Explicit selects keep the elaborated netlist small, where a
-  // variable index into the packed array would become one wide shifter.
+  // Select the register being sent with a one-hot select kept beside the index. It comes from flops,
+  // because each of its bits fans out to a whole register.
   always_comb begin
     selected = '0;
     for (int channel = 0; channel < NumChannels; channel++) begin
-      if (IndexWidth'(channel) == index) selected = registers[channel];
+      selected |= index_select[channel] ? registers[channel] : '0;
     end
   end
 
@@ -52,15 +53,18 @@ module chp_corr_latch
     if (rst) begin
       streaming <= 1'b0;
       index <= '0;
+      index_select <= NumChannels'(1);
       overrun <= 1'b0;
     end else begin
       overrun <= start && streaming;
       if (start) begin
         streaming <= 1'b1;
         index <= '0;
+        index_select <= NumChannels'(1);
       end else if (streaming && latches.ready) begin
         if (index == IndexWidth'(NumChannels - 1)) streaming <= 1'b0;
         index <= index + 1'b1;
+        index_select <= index_select << 1;
       end
     end
   end
