@@ -90,6 +90,7 @@ initial begin
   if (!found) chp_retune_tests::run(env, test_name, found);
   if (!found) chp_heading_tests::run(env, test_name, found);
   if (!found) chp_frontend_tests::run(env, test_name, found);
+  if (!found) chp_abort_tests::run(env, test_name, found);
 `endif
 `ifdef CHP_CORNER_TESTS
   if (!found) chp_corner_tests::run(env, test_name, found);

@@ -23,6 +23,7 @@ dv/top/chp_top_tests.sv
 dv/retune/chp_retune_tests.sv
 dv/heading/chp_heading_tests.sv
 dv/frontend/chp_frontend_tests.sv
+dv/top/chp_abort_tests.sv
 +define+CHP_SYSTEM_TESTS
 +incdir+dv/top
 dv/top/tb_top_dual.sv

@@ -1,0 +1,555 @@
+// Abort latency, paired abort and C/N0 top-level tests
+
+package chp_abort_tests;
+  timeunit 1ns;
+  timeprecision 1ps;
+
+  import chp_pkg::*;
+  import chp_regs_pkg::*;
+  import chp_env_pkg::*;
+  import chp_track_tests::*;
+  import chp_retune_tests::*;
+
+  // 50 us at 81.84 MHz, the abort limit of the configuration document
+  localparam longint AbortLimitCycles = 4_092;
+
+  // Cycle of each abort command and of the end of each abort
+  class abort_timer extends chp_subscriber;
+    chp_env env;
+    longint issued[MaxChannels];
+    longint finished[MaxChannels];
+
+    function new(chp_env env);
+      this.env = env;
+      foreach (issued[c]) begin
+        issued[c] = -1;
+        finished[c] = -1;
+      end
+    endfunction
+
+    virtual function void abort_finished(channel_t channel);
+      if (issued[int'(channel)] >= 0 && finished[int'(channel)] < 0) finished[int'(channel)] = env.cycle;
+    endfunction
+
+    function bit all_finished(int channels);
+      for (int c = 0; c < channels; c++) if (finished[c] < 0) return 0;
+      return 1;
+    endfunction
+  endclass
+
+  // Abort every channel of the build back to back while all run and their records flow, and time
+  // each abort from its command to the end of the abort
+  task automatic test_abort_all(chp_env env, string name);
+    track_bench bench = new(env, name);
+    retune_scoreboard board = replace_scoreboard(env, bench);
+    run_log log = new(env);
+    ref_config_pkg::ref_commit_checker commits = new(env);
+    abort_timer timer = new(env);
+    int channels = env.num_channels;
+    longint start = 30_000;
+    int epoch = 40;
+    int bunch_dumps;
+    longint worst = 0;
+    int worst_channel = 0;
+    int over = 0;
+    int unfinished[$];
+    int spacing = 0;
+    bit with_commit = 1;
+    logic [31:0] status;
+
+    void'($value$plusargs("abort_spacing=%d", spacing));
+    void'($value$plusargs("abort_commit=%d", with_commit));
+    env.subscribe(log);
+    env.subscribe(timer);
+    log.enabled = 1;
+    bench.prepare();
+    void'(bench.satellite(3, -2_300.0, start, epoch, 0.1, 48.0));
+    void'(bench.satellite(7, 1_700.0, start, epoch, 0.4, 45.0));
+
+    // Start every channel on one sample, with dump and loop records into a slow memory
+    env.memory.awready_percent = 35;
+    env.memory.wready_percent = 35;
+    bench.setup_rings(256);
+    bench.ring_service_loop(4_000);
+    start_load(bench, channels, start, epoch, 1, 1);
+    bench.info($sformatf("%0d channels start at sample %0d with dump and loop records", channels, start));
+    bench.wait_sample(start + 3 * SamplesPerMs);
+
+    // Abort while the bunched dumps of one code period leave the array and their records queue
+    bunch_dumps = log.dumps[0].size();
+    while (log.dumps[0].size() == bunch_dumps) env.cycles(1);
+    env.cycles(chp_random::range(0, 400));
+
+    // Put a copy of the last channel on the engine, so the first restores wait behind it
+    if (with_commit) begin
+      env.host.commit(channels - 1, 3'b111);
+      bench.info("copy of a three-group commit of the last channel in progress, aborts follow");
+    end
+
+    // Send the aborts as fast as the host port takes them, or spaced by a given number of cycles
+    env.host.max_valid_delay = 0;
+    env.host.ready_percent = 100;
+    for (int c = 0; c < channels; c++) begin
+      timer.issued[c] = env.cycle;
+      env.host.abort(c);
+      env.cycles(spacing);
+    end
+    bench.info($sformatf("%0d aborts sent in %0d cycles", channels, env.cycle - timer.issued[0]));
+    env.host.max_valid_delay = 3;
+    env.host.ready_percent = 60;
+
+    // Wait for every abort, well past the limit
+    for (int waited = 0; !timer.all_finished(channels) && waited < 8 * AbortLimitCycles; waited++) env.cycles(1);
+    for (int c = 0; c < channels; c++) begin
+      longint latency = timer.finished[c] - timer.issued[c];
+      if (timer.finished[c] < 0) begin
+        unfinished.push_back(c);
+        continue;
+      end
+      if (latency > worst) begin
+        worst = latency;
+        worst_channel = c;
+      end
+      if (latency > AbortLimitCycles) over++;
+    end
+    if (unfinished.size() > 0) begin
+      $display("FIGURE abort_to_idle_worst_cycles not measured: %0d of %0d aborts sent together did not end within %0d cycles",
+               unfinished.size(), channels, 8 * AbortLimitCycles);
+      chp_report::error(name, $sformatf("%0d aborts never ended (channels %p)",
+                                        unfinished.size(), unfinished));
+      chp_report::finish();
+    end
+    $display("FIGURE abort_to_idle_worst_cycles %0d (%0.1f us) on channel %0d of %0d aborted together, limit %0d cycles (50 us)",
+             worst, real'(worst) / 81.84, worst_channel, channels, AbortLimitCycles);
+    if (over > 0)
+      chp_report::error(name, $sformatf("%0d aborts took longer than %0d cycles, worst %0d on channel %0d", over,
+                                        AbortLimitCycles, worst, worst_channel));
+
+    // Every channel idle, with the generation and task number its abort reported
+    for (int c = 0; c < channels; c++) begin
+      env.host.channel_status(c, status);
+      if (status[ChannelAbortBit] || status[ChannelRunningBit] || status[ChannelCommitBit] ||
+          status[ChannelHostQueuedBit])
+        chp_report::error(name, $sformatf("channel %0d status %h after the abort", c, status));
+      if (log.abort_done_items[c].size() != 1)
+        chp_report::error(name, $sformatf("channel %0d: %0d abort reports", c, log.abort_done_items[c].size()));
+      else if (status[ChannelGenerationLsb+:8] != log.abort_done_items[c][0].generation ||
+               status[ChannelTaskLsb+:8] != log.abort_done_items[c][0].task_num)
+        chp_report::error(name, $sformatf("channel %0d: status %h, abort reported generation %0d task %0d", c,
+                                          status, log.abort_done_items[c][0].generation,
+                                          log.abort_done_items[c][0].task_num));
+    end
+
+    // Nothing of an aborted channel may follow in the next two code periods
+    bunch_dumps = 0;
+    for (int c = 0; c < channels; c++) bunch_dumps += log.dumps[c].size();
+    bench.wait_samples(2 * SamplesPerMs);
+    for (int c = 0; c < channels; c++) bunch_dumps -= log.dumps[c].size();
+    if (bunch_dumps != 0) chp_report::error(name, $sformatf("%0d dumps after every channel was idle", -bunch_dumps));
+
+    env.fe.stop();
+    env.cycles(6_000);
+    bench.stop_ring_service();
+    env.memory.awready_percent = 100;
+    env.memory.wready_percent = 100;
+    bench.check_dma_counters();
+    commits.final_check();
+    bench.info($sformatf("%0d items of aborted tasks taken without a prediction", board.leftovers));
+    bench.finish_tracking();
+  endtask
+
+  // Pair records of one master, counted from the integration unit's record port
+  class pair_record_count extends chp_subscriber;
+    int master;
+    int count = 0;
+
+    virtual function void record(int source, record_t item);
+      if (source == 2 && item.header.record_type == RecordPair && int'(item.header.channel) == master) count++;
+    endfunction
+  endclass
+
+  // Restores that a run log shows for a channel after a given access count
+  function automatic int restore_copies(run_log log, int channel, int first, output bit slot);
+    int copies = 0;
+    for (int n = first; n < log.cfg_items[channel].size(); n++) begin
+      if (log.cfg_items[channel][n].op != CfgCopy) continue;
+      copies++;
+      slot = log.cfg_items[channel][n].slot;
+    end
+    return copies;
+  endfunction
+
+  // Abort a running paired master with a held commit armed, then its slave alone while the master runs
+  task automatic test_abort_pair(chp_env env, string name);
+    chp_top_tests::corr_bench bench = new(env);
+    run_log log = new(env);
+    pair_record_count pairs = new();
+    chp_satellite satellite = chp_top_tests::random_satellite(chp_l5_code::random_prn());
+    chp_channel_setup setup = new();
+    int master = 2 * chp_random::range(0, env.num_channels / 2 - 1);
+    int slave = master + 1;
+    logic [31:0] status;
+    int accesses[2];
+    int dumps[2];
+    int arms;
+    int copies;
+    bit slot;
+    switch_t done;
+
+    if (env.num_antennas < 2) chp_report::fatal(name, "needs the dual build");
+    env.subscribe(log);
+    log.enabled = 1;
+    pairs.master = master;
+    env.subscribe(pairs);
+    satellite.antenna_phase_cycles[1] = chp_random::uniform();
+    satellite.cn0_dbhz = 50.0;
+    env.fe.add_satellite(satellite);
+    bench.begin_test();
+    setup.from_satellite(satellite, bench.now() + 4000, bench.offset);
+    setup.pair = 1;
+    bench.start_channel(master, setup);
+    bench.wait_dumps(8);
+    if (pairs.count == 0) chp_report::error(name, "no pair record before the aborts");
+
+    // Hold a coherent-length commit for the NH20 boundary and abort the master once it is armed
+    arms = log.arm_cycle[master].size();
+    env.host.write_ok(chp_host::page_address(master, PageIntegCtrl),
+                      (32'(CombinePilot) << CombineLsb) | (32'd2 << PilotMsLsb) | 32'd1);
+    env.host.commit(master, 3'b010);
+    while (log.arm_cycle[master].size() == arms) env.cycles(1);
+    accesses[0] = log.cfg_items[master].size();
+    accesses[1] = log.cfg_items[slave].size();
+    env.host.abort(master);
+    bench.wait_not_busy(master);
+    bench.model.settle_drops(master);
+    bench.model.settle_drops(slave);
+    done = log.abort_done_items[master][log.abort_done_items[master].size()-1];
+    chp_report::info(name, $sformatf("master %0d aborted with the commit armed, generation %0d task %0d", master,
+                                     done.generation, done.task_num));
+
+    // One restore each for master and slave, into the slot of the master's new generation
+    copies = restore_copies(log, master, accesses[0], slot);
+    if (copies != 1 || slot != done.generation[0])
+      chp_report::error(name, $sformatf("master %0d: %0d CfgCopy after the abort, last to slot %0d, expected one to slot %0d",
+                                        master, copies, slot, done.generation[0]));
+    copies = restore_copies(log, slave, accesses[1], slot);
+    if (copies != 1 || slot != done.generation[0])
+      chp_report::error(name, $sformatf("slave %0d: %0d CfgCopy after its master's abort, last to slot %0d, expected one to slot %0d",
+                                        slave, copies, slot, done.generation[0]));
+
+    // Both idle, and the stopped configuration still pairs them
+    env.host.channel_status(master, status);
+    if (status[ChannelRunningBit] || status[ChannelAbortBit])
+      chp_report::error(name, $sformatf("master %0d status %h after its abort", master, status));
+    env.host.channel_status(slave, status);
+    if (!status[ChannelSlaveBit] || status[ChannelRunningBit] || status[ChannelAbortBit])
+      chp_report::error(name, $sformatf("slave %0d status %h after its master's abort", slave, status));
+    dumps[0] = log.dumps[master].size();
+    dumps[1] = log.dumps[slave].size();
+    env.cycles(3 * 4 * SamplesPerMs / 2);
+    if (log.dumps[master].size() != dumps[0] || log.dumps[slave].size() != dumps[1])
+      chp_report::error(name, $sformatf("%0d master and %0d slave dumps while the pair was idle",
+                                        log.dumps[master].size() - dumps[0], log.dumps[slave].size() - dumps[1]));
+    bench.command(slave, CommandCommit, 3'b001, 2'b10, "commit to the idle slave");
+    bench.expect_error_bit(ErrorSlave, "commit to the idle slave");
+
+    // Start the pair again from the master
+    setup.from_satellite(satellite, bench.now() + 4000, bench.offset);
+    setup.pair = 1;
+    bench.start_channel(master, setup);
+    bench.wait_not_busy(master);
+    bench.wait_dumps(8);
+    if (log.dumps[slave].size() == dumps[1] || !log.dumps[slave][$].slave ||
+        log.dumps[slave][$].generation != log.dumps[master][$].generation)
+      chp_report::error(name, $sformatf("slave %0d: %0d dumps after the restart, last %p", slave,
+                                        log.dumps[slave].size() - dumps[1], log.dumps[slave][$]));
+
+    // Abort the slave alone: no restore, and the master runs on
+    accesses[1] = log.cfg_items[slave].size();
+    dumps[0] = log.dumps[master].size();
+    env.host.abort(slave);
+    bench.wait_not_busy(slave);
+    bench.model.settle_drops(slave);
+    copies = restore_copies(log, slave, accesses[1], slot);
+    if (log.cfg_items[slave].size() != accesses[1])
+      chp_report::error(name, $sformatf("slave %0d: %0d configuration accesses (%0d CfgCopy) after its own abort, expected none",
+                                        slave, log.cfg_items[slave].size() - accesses[1], copies));
+    env.host.channel_status(slave, status);
+    if (!status[ChannelSlaveBit] || status[ChannelAbortBit])
+      chp_report::error(name, $sformatf("slave %0d status %h after its own abort", slave, status));
+    env.host.channel_status(master, status);
+    if (!status[ChannelRunningBit])
+      chp_report::error(name, $sformatf("master %0d status %h after its slave's abort", master, status));
+    pairs.count = 0;
+    bench.wait_dumps(8);
+    if (log.dumps[master].size() - dumps[0] < 3)
+      chp_report::error(name, $sformatf("master %0d: %0d dumps after its slave's abort", master,
+                                        log.dumps[master].size() - dumps[0]));
+    chp_report::info(name, $sformatf("%0d pair records after the slave's abort", pairs.count));
+    if (pairs.count == 0) chp_report::error(name, "no pair record after the slave's abort");
+    bench.end_test();
+  endtask
+
+  // Readings of the C/N0 estimator, one per block of ten dumps, with the block's sample-phase factor
+  class cn0_log extends chp_subscriber;
+    chp_env env;
+    longint offset;
+    int first_epoch;
+    chp_satellite satellites[int];
+    real readings[int][$];
+    real phase_factors[int][$];
+    longint gain_ticks[8];
+
+    function new(chp_env env);
+      this.env = env;
+      foreach (gain_ticks[g]) gain_ticks[g] = 0;
+    endfunction
+
+    virtual function void sample(rx_time_t index, bit epoch, sample_t i0, sample_t q0, sample_t i1, sample_t q1);
+      gain_ticks[env.antenna[0].gain]++;
+    endfunction
+
+    virtual function void packet(packet_t item);
+      int channel = int'(item.channel);
+      if (!satellites.exists(channel) || item.epoch % 10 != 9 || int'(item.epoch) < first_epoch + 9) return;
+
+      // A reading of 0 before the first block has ended is not a reading
+      if (readings[channel].size() == 0 && item.cn0 == 0) return;
+      readings[channel].push_back(real'(item.cn0) / 256.0);
+      phase_factors[channel].push_back(phase_factor(satellites[channel], longint'(item.sample_time) + offset));
+    endfunction
+
+    // Signal-to-noise factor of the half-chip replica against point samples over the ten
+    // milliseconds before a sample, for chips that change at random
+    static function real phase_factor(chp_satellite satellite, longint last_sample);
+      real matched = 0.0;
+      real power = 0.0;
+      int count = 0;
+      for (int point = 0; point < 80; point++) begin
+        longint sample = last_sample - longint'(point) * longint'(SamplesPerMs / 8);
+        real chips = satellite.code_phase_at(sample);
+        int position = int'($floor(64.0 * (chips - $floor(chips))));
+        for (int half = 0; half < 2; half++) begin
+          int v = (position + 32 * half) % 64;
+          int previous = v < 16 ? 16 - v : 0;
+          int next = v > 48 ? v - 48 : 0;
+          int middle = 32 - previous - next;
+          matched += real'(middle);
+          power += real'(previous * previous + middle * middle + next * next);
+          count++;
+        end
+      end
+      return matched * matched / (real'(count) * power);
+    endfunction
+  endclass
+
+  // Correlation efficiency of the front-end quantizer for one gain code: the squared mean
+  // slope over the output variance, for unit Gaussian noise and a weak signal
+  function automatic void quantizer_terms(chp_fe_model fe, int gain, output real slope, output real variance);
+    real mean = 0.0;
+    real second = 0.0;
+    real weight_sum = 0.0;
+    slope = 0.0;
+    for (int step = -8000; step <= 8000; step++) begin
+      real x = real'(step) * 1.0e-3;
+      real weight = $exp(-0.5 * x * x);
+      real level = real'(fe.quantize(x, 3'(gain)));
+      weight_sum += weight;
+      slope += weight * x * level;
+      mean += weight * level;
+      second += weight * level * level;
+    end
+    slope /= weight_sum;
+    mean /= weight_sum;
+    variance = second / weight_sum - mean * mean;
+  endfunction
+
+  // Carrier table efficiency: the mean of the rotated table entry over a uniform phase,
+  // squared, over the mean squared entry
+  function automatic real carrier_table_factor();
+    int table_cos[16] = '{15, 12, 8, 3, -3, -8, -12, -15, -15, -12, -8, -3, 3, 8, 12, 15};
+    int table_sin[16] = '{3, 8, 12, 15, 15, 12, 8, 3, -3, -8, -12, -15, -15, -12, -8, -3};
+    real sum_re = 0.0;
+    real sum_im = 0.0;
+    real power = 0.0;
+    for (int j = 0; j < 16; j++) begin
+      for (int point = 0; point < 64; point++) begin
+        real theta = 2.0 * Pi * (real'(j) + (real'(point) + 0.5) / 64.0) / 16.0;
+        sum_re += real'(table_cos[j]) * $cos(theta) + real'(table_sin[j]) * $sin(theta);
+        sum_im += real'(table_cos[j]) * $sin(theta) - real'(table_sin[j]) * $cos(theta);
+        power += real'(table_cos[j] * table_cos[j] + table_sin[j] * table_sin[j]);
+      end
+    end
+    return (sum_re * sum_re + sum_im * sum_im) / (1024.0 * power);
+  endfunction
+
+  // Mean reading of the estimator over a run of blocks with the given SNR per millisecond, by
+  // Monte Carlo through the integer steps of the tracking document, and the spread of that mean
+  function automatic void estimator_mean(real snr[$], int shift, real noise_sigma, int runs, output real mean,
+                                         output real spread);
+    real total = 0.0;
+    real total_square = 0.0;
+    for (int run = 0; run < runs; run++) begin
+      longint mu = 0;
+      real run_sum = 0.0;
+      foreach (snr[b]) begin
+        longint sum_re = 0;
+        longint sum_im = 0;
+        longint power = 0;
+        longint narrow;
+        longint wide;
+        longint n;
+        real amplitude = $sqrt(2.0 * snr[b]) * noise_sigma;
+        for (int dump = 0; dump < 10; dump++) begin
+          longint re = longint'($rtoi(amplitude + noise_sigma * chp_random::gaussian()));
+          longint im = longint'($rtoi(noise_sigma * chp_random::gaussian()));
+          sum_re += re;
+          sum_im += im;
+          power += re * re + im * im;
+        end
+        narrow = (sum_re >>> 8) * (sum_re >>> 8) + (sum_im >>> 8) * (sum_im >>> 8);
+        wide = power >>> 16;
+        n = longint'(ref_track_idu_pkg::ratio(narrow, 16 * wide));
+        mu = b == 0 ? n : mu + ((n - mu) >>> shift);
+        run_sum += real'(ref_track_idu_pkg::cn0_of(mu)) / 256.0;
+      end
+      total += run_sum / real'(snr.size());
+      total_square += (run_sum / real'(snr.size())) ** 2;
+    end
+    mean = total / real'(runs);
+    spread = $sqrt(total_square / real'(runs) - mean * mean);
+  endfunction
+
+  // Satellites at 35, 42 and 50 dB-Hz tracked open loop; every block reading against the
+  // estimator's expectation for the signal the correlator sees
+  task automatic test_cn0_truth(chp_env env, string name);
+    track_bench bench = new(env, name);
+    cn0_log log = new(env);
+    real levels[3] = '{35.0, 42.0, 50.0};
+    int channels = env.num_channels;
+    longint start = 12_000;
+    int epoch = 200;
+    int blocks = 6;
+    int shift = 0;
+    loop_gains_t still = fll_gains(0.0, 1.0e-3, 0, 0.0, 0.0);
+    real gain_db[8] = '{-6.0, -3.0, 0.0, 3.0, 6.0, 9.0, 12.0, 15.0};
+    real slope_sum = 0.0;
+    real variance_sum = 0.0;
+    longint ticks = 0;
+    real quantizer;
+    real carrier;
+    real level_read[3] = '{0.0, 0.0, 0.0};
+    real level_expected[3] = '{0.0, 0.0, 0.0};
+    real level_variance[3] = '{0.0, 0.0, 0.0};
+    int level_channels[3] = '{0, 0, 0};
+    real offset_sum = 0.0;
+    real offset_variance = 0.0;
+    int offset_channels = 0;
+
+    bench.prepare();
+    env.subscribe(log);
+    log.offset = bench.offset;
+    log.first_epoch = epoch;
+
+    // Preload the gain code the loop settles at, so the test need not wait for it
+    env.host.write_ok(WindowFe + 16'(FeGainBase), 32'd6);
+
+    // One satellite per channel, spread in Doppler so that no two share a code Doppler
+    for (int c = 0; c < channels; c++) begin
+      real doppler = -3_100.0 + 790.0 * real'(c) + 10.0 * chp_random::uniform();
+      real fraction = chp_random::uniform();
+      log.satellites[c] = bench.satellite(c + 1, doppler, start, epoch, fraction, levels[c % 3]);
+      bench.program_channel(c, c + 1, doppler, start, epoch, 32'(longint'(fraction * 4294967296.0)),
+                            IntegPilot1ms, still);
+      bench.write_page(c, PageCn0Ctrl, (32'h1A00 << CodeLockThresholdLsb) | 32'(shift));
+    end
+    for (int c = 0; c < channels; c++) env.host.start(c);
+    bench.info($sformatf("%0d channels start at sample %0d, open loop, Cn0Shift %0d", channels, start, shift));
+    bench.wait_sample(start + longint'(10 * blocks + 2) * SamplesPerMs);
+
+    // Quantizer efficiency, weighted by the time spent at each gain code
+    foreach (log.gain_ticks[g]) begin
+      real slope;
+      real variance;
+      if (log.gain_ticks[g] == 0) continue;
+      quantizer_terms(env.fe, g, slope, variance);
+      bench.info($sformatf("gain code %0d (%0.0f dB) for %0d ticks: quantizer efficiency %0.3f dB", g,
+                           gain_db[g], log.gain_ticks[g], 10.0 * $log10(slope * slope / variance)));
+      slope_sum += real'(log.gain_ticks[g]) * slope;
+      variance_sum += real'(log.gain_ticks[g]) * variance;
+      ticks += log.gain_ticks[g];
+    end
+    quantizer = slope_sum * slope_sum / (real'(ticks) * variance_sum);
+    carrier = carrier_table_factor();
+    bench.info($sformatf("quantizer %0.3f dB, carrier table %0.3f dB", 10.0 * $log10(quantizer),
+                         10.0 * $log10(carrier)));
+
+    // Expected mean reading of every channel, and what it read
+    for (int c = 0; c < channels; c++) begin
+      real pilot_dbhz = levels[c % 3] - 10.0 * $log10(2.0);
+      real snr[$];
+      real phase_mean = 0.0;
+      real read_mean = 0.0;
+      real expected;
+      real spread;
+      int used = log.readings[c].size() < blocks ? log.readings[c].size() : blocks;
+      if (used < blocks - 1) begin
+        chp_report::error(name, $sformatf("channel %0d: %0d C/N0 readings, %0d expected", c, used, blocks));
+        continue;
+      end
+      for (int b = 0; b < used; b++) begin
+        snr.push_back($pow(10.0, pilot_dbhz / 10.0) * 1.0e-3 * quantizer * carrier * log.phase_factors[c][b]);
+        phase_mean += 10.0 * $log10(log.phase_factors[c][b]) / real'(used);
+        read_mean += log.readings[c][b] / real'(used);
+      end
+      // The prompt noise is near 2.5e5 per component, where the estimator's shifts lose nothing
+      estimator_mean(snr, shift, 2.5e5, 2000, expected, spread);
+      bench.info($sformatf("channel %0d: %0.0f dB-Hz (pilot %0.2f), sample phase %0.2f dB, read %0.2f, expected %0.2f +- %0.2f",
+                           c, levels[c % 3], pilot_dbhz, phase_mean, read_mean, expected, spread));
+      level_read[c % 3] += read_mean;
+      level_expected[c % 3] += expected;
+      level_variance[c % 3] += spread * spread;
+      level_channels[c % 3]++;
+      offset_sum += read_mean - expected;
+      offset_variance += spread * spread;
+      offset_channels++;
+    end
+
+    // Each level, and the offset over all channels, within three spreads of its mean plus 0.3 dB
+    // for the loss model (Gaussian quantizer input, chips changing at random, DC removal left out)
+    foreach (levels[l]) begin
+      real read_level;
+      real expected_level;
+      real tolerance;
+      if (level_channels[l] == 0) continue;
+      read_level = level_read[l] / real'(level_channels[l]);
+      expected_level = level_expected[l] / real'(level_channels[l]);
+      tolerance = 3.0 * $sqrt(level_variance[l]) / real'(level_channels[l]) + 0.3;
+      $display("FIGURE cn0_reading at %0.0f dB-Hz: read %0.2f dB-Hz, expected %0.2f, tolerance %0.2f dB (%0d channels, %0d blocks each)",
+               levels[l], read_level, expected_level, tolerance, level_channels[l], blocks);
+      if (read_level < expected_level - tolerance || read_level > expected_level + tolerance)
+        chp_report::error(name, $sformatf("%0.0f dB-Hz reads %0.2f dB-Hz, expected %0.2f within %0.2f dB", levels[l],
+                                          read_level, expected_level, tolerance));
+    end
+    if (offset_channels > 0) begin
+      real tolerance = 3.0 * $sqrt(offset_variance) / real'(offset_channels) + 0.3;
+      offset_sum /= real'(offset_channels);
+      $display("FIGURE cn0_reading offset from the estimator over %0d channels: %0.2f dB, tolerance %0.2f dB",
+               offset_channels, offset_sum, tolerance);
+      if (offset_sum < -tolerance || offset_sum > tolerance)
+        chp_report::error(name, $sformatf("readings are %0.2f dB off the estimator, tolerance %0.2f dB", offset_sum,
+                                          tolerance));
+    end
+    bench.finish_tracking();
+  endtask
+
+  task automatic run(chp_env env, string name, output bit found);
+    found = 1;
+    case (name)
+      "abort_all": test_abort_all(env, name);
+      "abort_pair": test_abort_pair(env, name);
+      "cn0_truth": test_cn0_truth(env, name);
+      default: found = 0;
+    endcase
+  endtask
+endpackage
