@@ -227,6 +227,35 @@ Tests
        to 31 (word 57) to it and to another channel must answer SLVERR, set ``ErrorAccess`` and read
        back 0, and a later loop-group commit must carry no sequencer word on the configuration bus.
        Packets stay exact against the model with the NH phase at 0
+   * - ``top_abort_all``
+     - single
+     - All 48 channels run in 1 ms pull-in with dump and loop records into a memory ready in 35 % of
+       cycles. While the dumps of one code period leave the array, a three-group commit of channel 47
+       is put on the copy engine and every channel is aborted as fast as the host port takes the
+       commands. Each abort is timed from the start of its command to the end of the abort and must
+       end within 4,092 cycles (50 µs). The worst time is printed as a ``FIGURE`` line. Then every
+       status word, the restores against the commit model, the DMA counters and the tracking
+       scoreboard are checked. ``+abort_spacing=<cycles>`` spaces the aborts and
+       ``+abort_commit=0`` leaves out the commit
+   * - ``top_abort_pair``
+     - dual, two slices
+     - A running master is aborted with an integration commit armed for the NH20 boundary. Master and
+       slave must each get one ``CfgCopy`` into the slot of the master's new generation, both stop,
+       the slave keeps ``ChannelSlaveBit`` and refuses a commit. The pair is started again, and then
+       the slave alone is aborted while the master runs. It must get no restore and stay a slave, and
+       the master's dumps and the pair records must continue. Dumps are exact against the correlator
+       model throughout
+   * - ``top_cn0_truth``
+     - small
+     - Eight satellites at 35, 42 and 50 dB-Hz, one per channel, tracked open loop (FLL with zero
+       gains) with the 1 ms pilot and ``Cn0Shift`` 0, so every block of ten dumps gives one
+       independent reading. The expected mean reading comes from a Monte Carlo run of the estimator
+       of the tracking document through its integer steps, at the SNR the correlator sees. That SNR
+       is the pilot's C/N0 (the front-end model's C/N0 less 3.01 dB, because data and pilot carry
+       equal power), times the quantizer efficiency at the gain codes seen, the carrier table
+       efficiency and the sample-phase efficiency of each block. Each level must be within three
+       standard deviations of its mean plus 0.3 dB, and so must the mean offset over all channels.
+       Packets are exact against the tracking model
 
 Tracking path and record DMA
 ----------------------------

@@ -111,6 +111,8 @@ Each figure names the make target that measured it. Targets are the requirements
 | Engine cycles of one 32,768-point pass | 32,768 a pass | 32 passes and 364 cycles in a full-size job | `make test` (`acq_full_size`) |
 | Heading: pair phase-difference records against the model's value, dual build | equal | equal, every pair record in order; worst 0.0279 cycle from the signal's offset | `make test` (`heading_pairs`, `heading_pair_move`) |
 | Decoded navigation bits against the model's Viterbi decoder on the same soft symbols, top level | equal | equal on four channels from 30 to 40 dB-Hz, with two slips and one erased symbol (4 records, depth 1) | `make test` (`fec_bits`) |
+| Abort to idle, all 48 channels aborted together while running with records in flight | 4,092 cycles (50 µs) | not measured, because 46 of 48 aborts never end (Known issues); 396 cycles (4.8 µs) with the aborts 50 cycles apart | `make test` (`top_abort_all`) |
+| Mean C/N0 reading against the estimator's expectation for the front-end model's satellites, 1 ms pilot, open loop | within the derived tolerance | 35 dB-Hz: 31.89 against 31.27 dB-Hz (±2.08); 42 dB-Hz: 38.25 against 38.54 (±1.51); 50 dB-Hz: 46.48 against 46.67 (±1.62); mean offset 0.08 dB (±1.17) | `make test` (`top_cn0_truth`) |
 | Viterbi steps per second, traceback depth 64 (48 channels at 50 bps need 2,400) | 2,400 | 478,596 (171 cycles a step) | `make test` (`fec_throughput48`) |
 | Correlator invariants at one slice (`chp_corr`, four channels) | proved | two proved unbounded, one undecided | `make formal` |
 | Mutants, one-line faults drawn across the units | every one killed, at most two waived | 40 rows: 37 killed, 2 waived as equivalent (rows 25 and 43) and 1 equivalent beyond the two waivers, listed as a known issue (row 49), in a full run on a fresh clone of this tree | `make mutants` |
@@ -124,13 +126,34 @@ Each figure names the make target that measured it. Targets are the requirements
 | Standard cells of `chp_regs` at full size | 15,000 | 24,878 | `make synth_unit UNIT=chp_regs` |
 | Standard cells of `chp_seq` at full size | 15,000 | 14,642 | `make synth_unit UNIT=chp_seq` |
 
+The C/N0 estimate reads the pilot alone. For a satellite whose data and pilot carry equal power, as in
+the front-end model, it therefore reads 3.01 dB below the satellite's total C/N0, and the front end
+and correlator take off a little more: about 0.13 dB of 4-bit quantization at the gain codes the loop
+settles at (5 and 6), 0.06 dB of the 16-entry carrier table, and 0 to 1.25 dB of sample phase, because
+each replica is the code averaged over half a chip while the model samples the chips at points (0.3 to
+0.56 dB over the sweeps of code phase in `top_cn0_truth`). The estimator itself, with ten 1 ms dumps a
+block and no smoothing, reads about 0.1 dB low at 31 dB-Hz and 0.2 dB high at 38 and 46 dB-Hz of
+pilot after these losses, from a Monte Carlo run of its integer steps. A 50 dB-Hz satellite of the
+model therefore reads about 46.5 dB-Hz, and the design's readings agree with the tracking document's
+formula within the tolerance above.
+
 Not measured in this release: the full search time of one PRN (`make acq_search` has not completed a
 run; the pass count gives 1,231 × 32,768 cycles plus about 300, 492.9 ms) and layout (`make pnr`).
 
 ## Known issues
 
-No test is listed in `dv/known_issues.txt`. It lists one mutant row, which is reported by
-`make mutants` without failing it:
+Two tests are listed in `dv/known_issues.txt`, where they fail without failing CI:
+
+- `top_abort_all` aborts all 48 channels about five cycles apart while they run. Only the first two to
+  four aborts end, with their restore copies, and the other channels keep `ChannelAbortBit` set for
+  good, although the correlator array reports every abort. With the aborts 25 cycles apart 39 of 48
+  still never end, and with 50 cycles or more between them every abort ends within 396 cycles. The
+  worst case of the 50 µs abort limit is therefore not measured.
+- `top_abort_pair` aborts the slave of a running pair alone. The slave's next dump differs from the
+  correlator model by the contribution of one sample, because the correlator document does not say
+  whether a paired slave processes the sample of its own abort.
+
+The list also holds one mutant row, which is reported by `make mutants` without failing it:
 
 - Row 49 (`chp_idu_wipe.sv`, a cast to 28 bits instead of 30) survives `idu_random`. The prompt sum
   is already 28 bits wide and signed, so the assignment's sign extension gives the same value, and
@@ -198,9 +221,10 @@ Known weaknesses:
   record, so neither is checked. The reduction of an `NhPhase` of 20 to 31 cannot be reached from
   the ports, because the host's write of word 57 is refused (`top_nh_phase_host`) and an NH20 search
   decides only phases 0 to 19.
-- An abort now restores the configuration the channel stopped on with one extra copy, so every abort
-  takes a turn of the copy engine. The worst case (47 queued restores) is estimated to fit in 50 µs but
-  was not measured. A paired slave gets no restore.
+- An abort restores the configuration the channel stopped on with one extra copy, so every abort
+  takes a turn of the copy engine. Restores that wait for the engine together are lost (see Known
+  issues). The abort of a paired master restores the slave too, and a slave aborted alone gets no
+  restore, as the configuration document specifies (`top_abort_pair`).
 - The loop engine reads a job's spacing and stage override one or two cycles before its decode, so a
   configuration write in that window applies one job later; no test aims at it.
 - Blanking in the dual build, histogram saturation and a window length written in mid-window are not
