@@ -235,8 +235,9 @@ Tests
        commands. Each abort is timed from the start of its command to the end of the abort and must
        end within 4,092 cycles (50 µs). The worst time is printed as a ``FIGURE`` line. Then every
        status word, the restores against the commit model, the DMA counters and the tracking
-       scoreboard are checked. ``+abort_spacing=<cycles>`` spaces the aborts and
-       ``+abort_commit=0`` leaves out the commit
+       scoreboard are checked. ``+abort_spacing=<cycles>`` spaces the aborts,
+       ``+abort_channels=<n>`` aborts only the first n channels and ``+abort_commit=0`` leaves out
+       the commit
    * - ``top_abort_pair``
      - dual, two slices
      - A running master is aborted with an integration commit armed for the NH20 boundary. Master and

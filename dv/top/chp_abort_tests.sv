@@ -46,6 +46,7 @@ package chp_abort_tests;
     ref_config_pkg::ref_commit_checker commits = new(env);
     abort_timer timer = new(env);
     int channels = env.num_channels;
+    int aborted = env.num_channels;
     longint start = 30_000;
     int epoch = 40;
     int bunch_dumps;
@@ -58,6 +59,7 @@ package chp_abort_tests;
     logic [31:0] status;
 
     void'($value$plusargs("abort_spacing=%d", spacing));
+    void'($value$plusargs("abort_channels=%d", aborted));
     void'($value$plusargs("abort_commit=%d", with_commit));
     env.subscribe(log);
     env.subscribe(timer);
@@ -89,18 +91,18 @@ package chp_abort_tests;
     // Send the aborts as fast as the host port takes them, or spaced by a given number of cycles
     env.host.max_valid_delay = 0;
     env.host.ready_percent = 100;
-    for (int c = 0; c < channels; c++) begin
+    for (int c = 0; c < aborted; c++) begin
       timer.issued[c] = env.cycle;
       env.host.abort(c);
       env.cycles(spacing);
     end
-    bench.info($sformatf("%0d aborts sent in %0d cycles", channels, env.cycle - timer.issued[0]));
+    bench.info($sformatf("%0d aborts sent in %0d cycles", aborted, env.cycle - timer.issued[0]));
     env.host.max_valid_delay = 3;
     env.host.ready_percent = 60;
 
     // Wait for every abort, well past the limit
-    for (int waited = 0; !timer.all_finished(channels) && waited < 8 * AbortLimitCycles; waited++) env.cycles(1);
-    for (int c = 0; c < channels; c++) begin
+    for (int waited = 0; !timer.all_finished(aborted) && waited < 8 * AbortLimitCycles; waited++) env.cycles(1);
+    for (int c = 0; c < aborted; c++) begin
       longint latency = timer.finished[c] - timer.issued[c];
       if (timer.finished[c] < 0) begin
         unfinished.push_back(c);
@@ -114,19 +116,19 @@ package chp_abort_tests;
     end
     if (unfinished.size() > 0) begin
       $display("FIGURE abort_to_idle_worst_cycles not measured: %0d of %0d aborts sent together did not end within %0d cycles",
-               unfinished.size(), channels, 8 * AbortLimitCycles);
+               unfinished.size(), aborted, 8 * AbortLimitCycles);
       chp_report::error(name, $sformatf("%0d aborts never ended (channels %p)",
                                         unfinished.size(), unfinished));
       chp_report::finish();
     end
     $display("FIGURE abort_to_idle_worst_cycles %0d (%0.1f us) on channel %0d of %0d aborted together, limit %0d cycles (50 us)",
-             worst, real'(worst) / 81.84, worst_channel, channels, AbortLimitCycles);
+             worst, real'(worst) / 81.84, worst_channel, aborted, AbortLimitCycles);
     if (over > 0)
       chp_report::error(name, $sformatf("%0d aborts took longer than %0d cycles, worst %0d on channel %0d", over,
                                         AbortLimitCycles, worst, worst_channel));
 
     // Every channel idle, with the generation and task number its abort reported
-    for (int c = 0; c < channels; c++) begin
+    for (int c = 0; c < aborted; c++) begin
       env.host.channel_status(c, status);
       if (status[ChannelAbortBit] || status[ChannelRunningBit] || status[ChannelCommitBit] ||
           status[ChannelHostQueuedBit])
@@ -142,10 +144,11 @@ package chp_abort_tests;
 
     // Nothing of an aborted channel may follow in the next two code periods
     bunch_dumps = 0;
-    for (int c = 0; c < channels; c++) bunch_dumps += log.dumps[c].size();
+    for (int c = 0; c < aborted; c++) bunch_dumps += log.dumps[c].size();
     bench.wait_samples(2 * SamplesPerMs);
-    for (int c = 0; c < channels; c++) bunch_dumps -= log.dumps[c].size();
-    if (bunch_dumps != 0) chp_report::error(name, $sformatf("%0d dumps after every channel was idle", -bunch_dumps));
+    for (int c = 0; c < aborted; c++) bunch_dumps -= log.dumps[c].size();
+    if (bunch_dumps != 0)
+      chp_report::error(name, $sformatf("%0d dumps of aborted channels after their aborts ended", -bunch_dumps));
 
     env.fe.stop();
     env.cycles(6_000);

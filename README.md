@@ -147,8 +147,10 @@ Two tests are listed in `dv/known_issues.txt`, where they fail without failing C
 - `top_abort_all` aborts all 48 channels about five cycles apart while they run. Only the first two to
   four aborts end, with their restore copies, and the other channels keep `ChannelAbortBit` set for
   good, although the correlator array reports every abort. With the aborts 25 cycles apart 39 of 48
-  still never end, and with 50 cycles or more between them every abort ends within 396 cycles. The
-  worst case of the 50 µs abort limit is therefore not measured.
+  still never end, and with 50 cycles or more between them every abort ends within 396 cycles. Two
+  aborts five cycles apart in the 8-channel build already leave the second one pending
+  (`+abort_channels=2 +abort_commit=0` on `tb_top_small`). The worst case of the 50 µs abort limit is
+  therefore not measured.
 - `top_abort_pair` aborts the slave of a running pair alone. The slave's next dump differs from the
   correlator model by the contribution of one sample, because the correlator document does not say
   whether a paired slave processes the sample of its own abort.
