@@ -242,10 +242,13 @@ Tests
      - dual, two slices
      - A running master is aborted with an integration commit armed for the NH20 boundary. Master and
        slave must each get one ``CfgCopy`` into the slot of the master's new generation, both stop,
-       the slave keeps ``ChannelSlaveBit`` and refuses a commit. The pair is started again, and then
-       the slave alone is aborted while the master runs. It must get no restore and stay a slave, and
-       the master's dumps and the pair records must continue. Dumps are exact against the correlator
-       model throughout
+       the slave keeps ``ChannelSlaveBit`` and refuses a commit. The pair is then started again, and
+       the dumps of both are exact against the correlator model throughout
+   * - ``top_abort_slave``
+     - dual, two slices
+     - The slave of a running pair is aborted alone. It must get no restore and stay a slave, the
+       master's dumps and the pair records must continue, and the dumps of both must stay exact
+       against the correlator model
    * - ``top_cn0_truth``
      - small
      - Eight satellites at 35, 42 and 50 dB-Hz, one per channel, tracked open loop (FLL with zero

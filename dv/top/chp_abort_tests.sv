@@ -182,8 +182,9 @@ package chp_abort_tests;
     return copies;
   endfunction
 
-  // Abort a running paired master with a held commit armed, then its slave alone while the master runs
-  task automatic test_abort_pair(chp_env env, string name);
+  // Abort a running paired master with a held commit armed and start the pair again, or abort the
+  // slave alone while the master runs
+  task automatic test_abort_pair(chp_env env, string name, bit slave_alone);
     chp_top_tests::corr_bench bench = new(env);
     run_log log = new(env);
     pair_record_count pairs = new();
@@ -214,82 +215,84 @@ package chp_abort_tests;
     bench.wait_dumps(8);
     if (pairs.count == 0) chp_report::error(name, "no pair record before the aborts");
 
-    // Hold a coherent-length commit for the NH20 boundary and abort the master once it is armed
-    arms = log.arm_cycle[master].size();
-    env.host.write_ok(chp_host::page_address(master, PageIntegCtrl),
-                      (32'(CombinePilot) << CombineLsb) | (32'd2 << PilotMsLsb) | 32'd1);
-    env.host.commit(master, 3'b010);
-    while (log.arm_cycle[master].size() == arms) env.cycles(1);
-    accesses[0] = log.cfg_items[master].size();
-    accesses[1] = log.cfg_items[slave].size();
-    env.host.abort(master);
-    bench.wait_not_busy(master);
-    bench.model.settle_drops(master);
-    bench.model.settle_drops(slave);
-    done = log.abort_done_items[master][log.abort_done_items[master].size()-1];
-    chp_report::info(name, $sformatf("master %0d aborted with the commit armed, generation %0d task %0d", master,
-                                     done.generation, done.task_num));
+    if (!slave_alone) begin
+      // Hold a coherent-length commit for the NH20 boundary and abort the master once it is armed
+      arms = log.arm_cycle[master].size();
+      env.host.write_ok(chp_host::page_address(master, PageIntegCtrl),
+                        (32'(CombinePilot) << CombineLsb) | (32'd2 << PilotMsLsb) | 32'd1);
+      env.host.commit(master, 3'b010);
+      while (log.arm_cycle[master].size() == arms) env.cycles(1);
+      accesses[0] = log.cfg_items[master].size();
+      accesses[1] = log.cfg_items[slave].size();
+      env.host.abort(master);
+      bench.wait_not_busy(master);
+      bench.model.settle_drops(master);
+      bench.model.settle_drops(slave);
+      done = log.abort_done_items[master][log.abort_done_items[master].size()-1];
+      chp_report::info(name, $sformatf("master %0d aborted with the commit armed, generation %0d task %0d", master,
+                                       done.generation, done.task_num));
 
-    // One restore each for master and slave, into the slot of the master's new generation
-    copies = restore_copies(log, master, accesses[0], slot);
-    if (copies != 1 || slot != done.generation[0])
-      chp_report::error(name, $sformatf("master %0d: %0d CfgCopy after the abort, last to slot %0d, expected one to slot %0d",
-                                        master, copies, slot, done.generation[0]));
-    copies = restore_copies(log, slave, accesses[1], slot);
-    if (copies != 1 || slot != done.generation[0])
-      chp_report::error(name, $sformatf("slave %0d: %0d CfgCopy after its master's abort, last to slot %0d, expected one to slot %0d",
-                                        slave, copies, slot, done.generation[0]));
+      // One restore each for master and slave, into the slot of the master's new generation
+      copies = restore_copies(log, master, accesses[0], slot);
+      if (copies != 1 || slot != done.generation[0])
+        chp_report::error(name, $sformatf("master %0d: %0d CfgCopy after the abort, last to slot %0d, expected one to slot %0d",
+                                          master, copies, slot, done.generation[0]));
+      copies = restore_copies(log, slave, accesses[1], slot);
+      if (copies != 1 || slot != done.generation[0])
+        chp_report::error(name, $sformatf("slave %0d: %0d CfgCopy after its master's abort, last to slot %0d, expected one to slot %0d",
+                                          slave, copies, slot, done.generation[0]));
 
-    // Both idle, and the stopped configuration still pairs them
-    env.host.channel_status(master, status);
-    if (status[ChannelRunningBit] || status[ChannelAbortBit])
-      chp_report::error(name, $sformatf("master %0d status %h after its abort", master, status));
-    env.host.channel_status(slave, status);
-    if (!status[ChannelSlaveBit] || status[ChannelRunningBit] || status[ChannelAbortBit])
-      chp_report::error(name, $sformatf("slave %0d status %h after its master's abort", slave, status));
-    dumps[0] = log.dumps[master].size();
-    dumps[1] = log.dumps[slave].size();
-    env.cycles(3 * 4 * SamplesPerMs / 2);
-    if (log.dumps[master].size() != dumps[0] || log.dumps[slave].size() != dumps[1])
-      chp_report::error(name, $sformatf("%0d master and %0d slave dumps while the pair was idle",
-                                        log.dumps[master].size() - dumps[0], log.dumps[slave].size() - dumps[1]));
-    bench.command(slave, CommandCommit, 3'b001, 2'b10, "commit to the idle slave");
-    bench.expect_error_bit(ErrorSlave, "commit to the idle slave");
+      // Both idle, and the stopped configuration still pairs them
+      env.host.channel_status(master, status);
+      if (status[ChannelRunningBit] || status[ChannelAbortBit])
+        chp_report::error(name, $sformatf("master %0d status %h after its abort", master, status));
+      env.host.channel_status(slave, status);
+      if (!status[ChannelSlaveBit] || status[ChannelRunningBit] || status[ChannelAbortBit])
+        chp_report::error(name, $sformatf("slave %0d status %h after its master's abort", slave, status));
+      dumps[0] = log.dumps[master].size();
+      dumps[1] = log.dumps[slave].size();
+      env.cycles(3 * 4 * SamplesPerMs / 2);
+      if (log.dumps[master].size() != dumps[0] || log.dumps[slave].size() != dumps[1])
+        chp_report::error(name, $sformatf("%0d master and %0d slave dumps while the pair was idle",
+                                          log.dumps[master].size() - dumps[0], log.dumps[slave].size() - dumps[1]));
+      bench.command(slave, CommandCommit, 3'b001, 2'b10, "commit to the idle slave");
+      bench.expect_error_bit(ErrorSlave, "commit to the idle slave");
 
-    // Start the pair again from the master
-    setup.from_satellite(satellite, bench.now() + 4000, bench.offset);
-    setup.pair = 1;
-    bench.start_channel(master, setup);
-    bench.wait_not_busy(master);
-    bench.wait_dumps(8);
-    if (log.dumps[slave].size() == dumps[1] || !log.dumps[slave][$].slave ||
-        log.dumps[slave][$].generation != log.dumps[master][$].generation)
-      chp_report::error(name, $sformatf("slave %0d: %0d dumps after the restart, last %p", slave,
-                                        log.dumps[slave].size() - dumps[1], log.dumps[slave][$]));
-
-    // Abort the slave alone: no restore, and the master runs on
-    accesses[1] = log.cfg_items[slave].size();
-    dumps[0] = log.dumps[master].size();
-    env.host.abort(slave);
-    bench.wait_not_busy(slave);
-    bench.model.settle_drops(slave);
-    copies = restore_copies(log, slave, accesses[1], slot);
-    if (log.cfg_items[slave].size() != accesses[1])
-      chp_report::error(name, $sformatf("slave %0d: %0d configuration accesses (%0d CfgCopy) after its own abort, expected none",
-                                        slave, log.cfg_items[slave].size() - accesses[1], copies));
-    env.host.channel_status(slave, status);
-    if (!status[ChannelSlaveBit] || status[ChannelAbortBit])
-      chp_report::error(name, $sformatf("slave %0d status %h after its own abort", slave, status));
-    env.host.channel_status(master, status);
-    if (!status[ChannelRunningBit])
-      chp_report::error(name, $sformatf("master %0d status %h after its slave's abort", master, status));
-    pairs.count = 0;
-    bench.wait_dumps(8);
-    if (log.dumps[master].size() - dumps[0] < 3)
-      chp_report::error(name, $sformatf("master %0d: %0d dumps after its slave's abort", master,
-                                        log.dumps[master].size() - dumps[0]));
-    chp_report::info(name, $sformatf("%0d pair records after the slave's abort", pairs.count));
-    if (pairs.count == 0) chp_report::error(name, "no pair record after the slave's abort");
+      // Start the pair again from the master
+      setup.from_satellite(satellite, bench.now() + 4000, bench.offset);
+      setup.pair = 1;
+      bench.start_channel(master, setup);
+      bench.wait_not_busy(master);
+      bench.wait_dumps(8);
+      if (log.dumps[slave].size() == dumps[1] || !log.dumps[slave][$].slave ||
+          log.dumps[slave][$].generation != log.dumps[master][$].generation)
+        chp_report::error(name, $sformatf("slave %0d: %0d dumps after the restart, last %p", slave,
+                                          log.dumps[slave].size() - dumps[1], log.dumps[slave][$]));
+    end else begin
+      // Abort the slave alone: no restore, and the master runs on
+      accesses[1] = log.cfg_items[slave].size();
+      dumps[0] = log.dumps[master].size();
+      env.host.abort(slave);
+      bench.wait_not_busy(slave);
+      bench.model.settle_drops(slave);
+      copies = restore_copies(log, slave, accesses[1], slot);
+      if (log.cfg_items[slave].size() != accesses[1])
+        chp_report::error(name, $sformatf("slave %0d: %0d configuration accesses (%0d CfgCopy) after its own abort, expected none",
+                                          slave, log.cfg_items[slave].size() - accesses[1], copies));
+      env.host.channel_status(slave, status);
+      if (!status[ChannelSlaveBit] || status[ChannelAbortBit])
+        chp_report::error(name, $sformatf("slave %0d status %h after its own abort", slave, status));
+      env.host.channel_status(master, status);
+      if (!status[ChannelRunningBit])
+        chp_report::error(name, $sformatf("master %0d status %h after its slave's abort", master, status));
+      pairs.count = 0;
+      bench.wait_dumps(8);
+      if (log.dumps[master].size() - dumps[0] < 3)
+        chp_report::error(name, $sformatf("master %0d: %0d dumps after its slave's abort", master,
+                                          log.dumps[master].size() - dumps[0]));
+      chp_report::info(name, $sformatf("%0d pair records after the slave's abort", pairs.count));
+      if (pairs.count == 0) chp_report::error(name, "no pair record after the slave's abort");
+    end
     bench.end_test();
   endtask
 
@@ -550,7 +553,8 @@ package chp_abort_tests;
     found = 1;
     case (name)
       "abort_all": test_abort_all(env, name);
-      "abort_pair": test_abort_pair(env, name);
+      "abort_pair": test_abort_pair(env, name, 0);
+      "abort_slave": test_abort_pair(env, name, 1);
       "cn0_truth": test_cn0_truth(env, name);
       default: found = 0;
     endcase

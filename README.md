@@ -151,7 +151,7 @@ Two tests are listed in `dv/known_issues.txt`, where they fail without failing C
   aborts five cycles apart in the 8-channel build already leave the second one pending
   (`+abort_channels=2 +abort_commit=0` on `tb_top_small`). The worst case of the 50 µs abort limit is
   therefore not measured.
-- `top_abort_pair` aborts the slave of a running pair alone. The slave's next dump differs from the
+- `top_abort_slave` aborts the slave of a running pair alone. The slave's next dump differs from the
   correlator model by the contribution of one sample, because the correlator document does not say
   whether a paired slave processes the sample of its own abort.
 
@@ -226,7 +226,7 @@ Known weaknesses:
 - An abort restores the configuration the channel stopped on with one extra copy, so every abort
   takes a turn of the copy engine. Restores that wait for the engine together are lost (see Known
   issues). The abort of a paired master restores the slave too, and a slave aborted alone gets no
-  restore, as the configuration document specifies (`top_abort_pair`).
+  restore, as the configuration document specifies (`top_abort_pair`, `top_abort_slave`).
 - The loop engine reads a job's spacing and stage override one or two cycles before its decode, so a
   configuration write in that window applies one job later; no test aims at it.
 - Blanking in the dual build, histogram saturation and a window length written in mid-window are not
