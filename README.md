@@ -152,8 +152,10 @@ Two tests are listed in `dv/known_issues.txt`, where they fail without failing C
   (`+abort_channels=2 +abort_commit=0` on `tb_top_small`). The worst case of the 50 µs abort limit is
   therefore not measured.
 - `top_abort_slave` aborts the slave of a running pair alone. The slave's next dump differs from the
-  correlator model by the contribution of one sample, because the correlator document does not say
-  whether a paired slave processes the sample of its own abort.
+  correlator model by the contribution of one sample. At the listed seed only the pilot late tap
+  differs, which departs from the rule that a slave uses its master's tap weights. At another seed
+  every tap differs, which fits a slave that skips the sample of its own abort, and the correlator
+  document does not say whether it should.
 
 The list also holds one mutant row, which is reported by `make mutants` without failing it:
 
