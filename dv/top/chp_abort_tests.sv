@@ -325,8 +325,9 @@ package chp_abort_tests;
       phase_factors[channel].push_back(phase_factor(satellites[channel], longint'(item.sample_time) + offset));
     endfunction
 
-    // Signal-to-noise factor of the half-chip replica against point samples over the ten
-    // milliseconds before a sample, for chips that change at random
+    // Signal-to-noise factor of the half-chip replica (correlator document, Tap replicas) against
+    // the model's point samples over the ten milliseconds before a sample, for chips that change at
+    // random
     static function real phase_factor(chp_satellite satellite, longint last_sample);
       real matched = 0.0;
       real power = 0.0;
@@ -349,8 +350,8 @@ package chp_abort_tests;
     endfunction
   endclass
 
-  // Correlation efficiency of the front-end quantizer for one gain code: the squared mean
-  // slope over the output variance, for unit Gaussian noise and a weak signal
+  // Correlation efficiency of the front-end model's 4-bit quantizer at one gain code, the squared
+  // mean slope over the output variance for unit Gaussian noise and a weak signal
   function automatic void quantizer_terms(chp_fe_model fe, int gain, output real slope, output real variance);
     real mean = 0.0;
     real second = 0.0;
@@ -370,8 +371,8 @@ package chp_abort_tests;
     variance = second / weight_sum - mean * mean;
   endfunction
 
-  // Carrier table efficiency: the mean of the rotated table entry over a uniform phase,
-  // squared, over the mean squared entry
+  // Efficiency of the carrier table of the correlator document (Carrier NCO), the squared mean of
+  // the rotated entry over a uniform phase over the mean squared entry
   function automatic real carrier_table_factor();
     int table_cos[16] = '{15, 12, 8, 3, -3, -8, -12, -15, -15, -12, -8, -3, 3, 8, 12, 15};
     int table_sin[16] = '{3, 8, 12, 15, 15, 12, 8, 3, -3, -8, -12, -15, -15, -12, -8, -3};
@@ -426,8 +427,8 @@ package chp_abort_tests;
     spread = $sqrt(total_square / real'(runs) - mean * mean);
   endfunction
 
-  // Satellites at 35, 42 and 50 dB-Hz tracked open loop; every block reading against the
-  // estimator's expectation for the signal the correlator sees
+  // Satellites at 35, 42 and 50 dB-Hz tracked open loop, and their block readings against the
+  // expectation of the tracking document's C/N0 estimator for the signal the correlator sees
   task automatic test_cn0_truth(chp_env env, string name);
     track_bench bench = new(env, name);
     cn0_log log = new(env);
@@ -492,6 +493,7 @@ package chp_abort_tests;
 
     // Expected mean reading of every channel, and what it read
     for (int c = 0; c < channels; c++) begin
+      // The front-end model gives data and pilot equal power, and the estimator reads the pilot
       real pilot_dbhz = levels[c % 3] - 10.0 * $log10(2.0);
       real snr[$];
       real phase_mean = 0.0;
