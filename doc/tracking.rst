@@ -738,6 +738,56 @@ The unit is over its budget, because the CORDIC still has one iteration per pipe
 integration window still adds the interval and segment sums in parallel. Both could be stepped over
 the 32 cycles of a window in a further rebuild.
 
+Structure
+---------
+
+The unit is built from the modules below, one module per file in ``rtl/idu``. The integration
+window runs through ``chp_idu``, ``chp_idu_grid``, ``chp_idu_wipe`` and ``chp_idu_sums``, and the
+discriminator job through ``chp_idu_discriminate`` and the modules it contains.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``chp_idu``
+     - Dump intake and integration window, integration state store, the multiplier shared by the
+       C/N0 squares and the jobs, soft symbols, and the wiring of the other parts
+   * - ``chp_idu_config``
+     - Configuration slots of every channel
+   * - ``chp_idu_grid``
+     - Stage overrides, NH position, and the interval, segment, block, symbol and NH20 search
+       decisions of each dump
+   * - ``chp_idu_wipe``
+     - NH10 and NH20 wipe-off and the coarse combination
+   * - ``chp_idu_sums``
+     - Interval, segment, symbol and C/N0 block sums
+   * - ``chp_idu_nh20``
+     - NH20 search
+   * - ``chp_idu_discriminate``
+     - Job contexts and schedule, tracking state store, operand selection for the CORDIC, packet,
+       lock event and tracking state update
+   * - ``chp_idu_operands``
+     - Normalized sums, power products and DLL envelopes
+   * - ``chp_idu_normalize``, ``chp_idu_cordic``
+     - Shared normalizer and CORDIC
+   * - ``chp_idu_lock``
+     - FLL error, lock detector filters, C/N0, dot-product scaling and the lock flags
+   * - ``chp_idu_pair``
+     - Inter-antenna phase difference (dual build)
+   * - ``chp_idu_outputs``, ``chp_idu_queue``
+     - Packet, event and symbol queues
+   * - ``chp_idu_records``
+     - Correlator-dump and pair records
+   * - ``chp_idu_abort``
+     - Commit completion and abort drain
+   * - ``chp_idu_registers``
+     - Registers and status lookups
+   * - ``chp_idu_multiply``
+     - Two-stage signed multiplier
+   * - ``chp_idu_checker``
+     - Bound assertions of the unit
+
 Storage
 -------
 

@@ -35,6 +35,12 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/timebase/chp_timebase_records.sv" -match
 lint_off -rule UNUSEDSIGNAL -file "*rtl/idu/chp_idu_outputs.sv" -match "*event_count*"
 // The IDU's symbol queue also reports a full queue through push_ready
 lint_off -rule PINCONNECTEMPTY -file "*rtl/idu/chp_idu_outputs.sv" -match "*'count'*"
+// The IDU's grid decisions take the whole dump, slot and integration state and read their own fields
+lint_off -rule UNUSEDSIGNAL -file "*rtl/idu/chp_idu_grid.sv" -match "*'dump'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/idu/chp_idu_grid.sv" -match "*'slot'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/idu/chp_idu_grid.sv" -match "*'state'*"
+// The symbol position j stays below 10, so the NH10 chip select reads only its low four bits
+lint_off -rule UNUSEDSIGNAL -file "*rtl/idu/chp_idu.sv" -match "*'j_q'*"
 // The correlator keeps the CodeLength parameter name that the core passes, over the package constant
 lint_off -rule VARHIDDEN -file "*rtl/corr/chp_corr.sv" -match "*CodeLength*"
 lint_off -rule VARHIDDEN -file "*rtl/top/chp_core.sv" -match "*CodeLength*"

@@ -128,67 +128,16 @@ module chp_idu
       .read_data(state_read)
   );
 
-  // Position in the NH20 period and the coherent length
+  // Position, mode and grid decisions of the dump
   logic [4:0] epoch_mod20_q;
-  logic [4:0] phase_q;
   logic [6:0] length_q;
-  logic [PeriodWidth-1:0] target_periods_q;
   logic [4:0] k_q;
   logic [4:0] j_q;
-
-  // Apply the stage overrides and find the coarse mode
-  logic [DataMsWidth-1:0] data_ms;
-  logic [PilotMsWidth-1:0] pilot_ms;
   logic [1:0] combine;
-  logic searching;
   logic coarse;
-  logic pilot_only;
   logic has_data;
   logic has_pilot;
   logic [GridWidth-1:0] grid;
-
-  assign data_ms = slot_q.data_ms_override != '0 ? slot_q.data_ms_override : slot_q.data_ms;
-  assign pilot_ms = slot_q.pilot_ms_override != '0 ? slot_q.pilot_ms_override : slot_q.pilot_ms;
-  assign combine = slot_q.combine_override != '0 ? slot_q.combine_override
-                 : slot_q.combine == 2'd3 ? 2'(CombineBoth) : slot_q.combine;
-  assign searching = !slot_q.nh_known && (slot_q.stage == StageWidth'(StagePullIn)
-      || slot_q.stage == StageWidth'(StageNh20Search) || slot_q.stage == StageWidth'(StageLoss));
-  assign coarse = searching && length_q == 7'd1;
-  assign pilot_only = !coarse && combine == 2'(CombinePilot);
-  assign has_data = !pilot_only;
-  assign has_pilot = coarse || combine != 2'(CombineData);
-  assign grid = {length_q, combine == 2'd3 ? 2'(CombineBoth) : combine, phase_q, coarse};
-
-  // Decode the slot in the first cycle it is valid, two cycles after the lookup
-  always_ff @(posedge clk) begin
-    if (window == WindowWidth'(AtState)) begin
-      epoch_mod20_q <= epoch_mod20(dump_q.epoch);
-    end
-    if (window == WindowWidth'(AtPosition)) begin
-      logic [4:0] phase;
-      logic [5:0] position;
-
-      phase = (slot_q.nh_phase >= 5'd20) ? slot_q.nh_phase - 5'd20 : slot_q.nh_phase;
-      phase_q  <= phase;
-      length_q <= combine == 2'(CombinePilot) ? pilot_length(pilot_ms) : data_length(data_ms);
-      case (pilot_length(
-          pilot_ms
-      ))
-        7'd40:   target_periods_q <= 3'd2;
-        7'd60:   target_periods_q <= 3'd3;
-        7'd80:   target_periods_q <= 3'd4;
-        7'd100:  target_periods_q <= 3'd5;
-        default: target_periods_q <= 3'd1;
-      endcase
-
-      position = 6'(epoch_mod20_q) + 6'(phase);
-      if (position >= 6'(NhPeriod)) position = position - 6'(NhPeriod);
-      k_q <= 5'(position);
-      j_q <= (position >= 6'(SymbolMs)) ? 5'(position - 6'(SymbolMs)) : 5'(position);
-    end
-  end
-
-  // Grid, restart and segment decisions
   logic fresh_q;
   logic discard_q;
   logic interval_start_q;
@@ -216,109 +165,49 @@ module chp_idu
   logic [Nh20ThresholdWidth-1:0] search_threshold;
   logic [Nh20PeriodsWidth-1:0] search_length;
 
-  always_ff @(posedge clk) begin
-    if (window == WindowWidth'(AtDecide)) begin
-      logic fresh;
-      logic restart;
-      logic running;
-      logic after_end;
-      logic block_running;
-      logic symbol_running;
-      logic symbol_start;
-      logic grid_start;
-      logic grid_end;
-      logic interval_start;
-      logic in_interval;
-      logic [4:0] k_mod5;
-      logic [PeriodWidth-1:0] periods;
-
-      fresh = !known_q || dump_q.task_num != state_q.task_num;
-      restart = !fresh && dump_q.generation != state_q.generation
-          && (slot_q.restart || grid != state_q.grid);
-      running = !fresh && !restart && state_q.running;
-      after_end = !fresh && !restart && state_q.after_end;
-      block_running = !fresh && !restart && state_q.block_running;
-      symbol_running = !fresh && !restart && state_q.symbol_running;
-      symbol_start = !dump_q.slave && !searching && j_q == 5'd0;
-
-      if (k_q >= 5'd15) k_mod5 = k_q - 5'd15;
-      else if (k_q >= 5'd10) k_mod5 = k_q - 5'd10;
-      else if (k_q >= 5'd5) k_mod5 = k_q - 5'd5;
-      else k_mod5 = k_q;
-
-      periods = running ? state_q.periods : '0;
-      case (length_q)
-        7'd1: begin
-          grid_start = 1'b1;
-          grid_end   = 1'b1;
-        end
-        7'd2: begin
-          grid_start = !k_q[0];
-          grid_end   = k_q[0];
-        end
-        7'd4: begin
-          grid_start = k_q[1:0] == 2'd0;
-          grid_end   = k_q[1:0] == 2'd3;
-        end
-        7'd5: begin
-          grid_start = k_mod5 == 5'd0;
-          grid_end   = k_mod5 == 5'd4;
-        end
-        7'd10: begin
-          grid_start = j_q == 5'd0;
-          grid_end   = j_q == 5'(SymbolMs - 1);
-        end
-        7'd20: begin
-          grid_start = k_q == 5'd0;
-          grid_end   = k_q == 5'(NhPeriod - 1);
-        end
-        default: begin
-          grid_start = k_q == 5'd0;
-          grid_end   = k_q == 5'(NhPeriod - 1) && periods == target_periods_q - 1'b1;
-        end
-      endcase
-
-      interval_start = !running && grid_start;
-      in_interval = running || grid_start;
-
-      fresh_q <= fresh;
-      discard_q <= restart && state_q.running;
-      interval_start_q <= interval_start;
-      in_interval_q <= in_interval;
-      interval_end_q <= in_interval && grid_end;
-      segment_start_q <= interval_start || j_q == 5'd0;
-      segment_end_q <= in_interval && (j_q == 5'(SymbolMs - 1) || grid_end);
-      block_start_q <= j_q == 5'd0;
-      in_block_q <= block_running || j_q == 5'd0;
-      block_end_q <= (block_running || j_q == 5'd0) && j_q == 5'(SymbolMs - 1);
-      fll_valid_q <= interval_start ? after_end : state_q.fll_ready;
-      periods_next_q <= (k_q == 5'(NhPeriod - 1)) ? periods + 1'b1 : periods;
-      decide_q <= !coarse && (combine[1] || (combine == 2'(CombineData) && length_q == 7'(LongLengthMs)));
-      symbol_start_q <= symbol_start;
-      symbol_in_q <= symbol_running || symbol_start;
-      symbol_end_q <= (symbol_running || symbol_start) && j_q == 5'(SymbolMs - 1);
-      symbol_erase_q <= restart && state_q.symbol_running;
-      symbol_first_q <= symbol_start ? k_q == 5'd0 : state_q.symbol_first;
-
-      // Run the NH20 search over whole periods of the epoch
-      begin
-        logic enable;
-        logic search_running;
-        logic search_start;
-        logic [Nh20PeriodsWidth-1:0] done_periods;
-        enable = !dump_q.slave && !slot_q.nh_known && slot_q.stage == StageWidth'(StageNh20Search);
-        search_running = enable && !fresh && !restart && state_q.search_running;
-        search_start = enable && !search_running && epoch_mod20_q == 5'd0;
-        done_periods = search_start ? '0 : state_q.search_periods;
-        search_in_q <= search_running || search_start;
-        search_first_q <= search_start;
-        search_last_q <= epoch_mod20_q == 5'(NhPeriod - 1);
-        search_final_q <= (search_running || search_start) && epoch_mod20_q == 5'(NhPeriod - 1)
-            && done_periods + 1'b1 >= (search_length == '0 ? Nh20PeriodsWidth'(1) : search_length);
-        search_periods_q <= epoch_mod20_q == 5'(NhPeriod - 1) ? done_periods + 1'b1 : done_periods;
-      end
-    end
-  end
+  chp_idu_grid grid_decide (
+      .clk(clk),
+      .load(window == WindowWidth'(AtState)),
+      .locate(window == WindowWidth'(AtPosition)),
+      .decide(window == WindowWidth'(AtDecide)),
+      .dump(dump_q),
+      .known(known_q),
+      .slot(slot_q),
+      .state(state_q),
+      .search_length(search_length),
+      .epoch_mod20_q(epoch_mod20_q),
+      .length_q(length_q),
+      .k_q(k_q),
+      .j_q(j_q),
+      .combine(combine),
+      .coarse(coarse),
+      .has_data(has_data),
+      .has_pilot(has_pilot),
+      .grid(grid),
+      .fresh_q(fresh_q),
+      .discard_q(discard_q),
+      .interval_start_q(interval_start_q),
+      .in_interval_q(in_interval_q),
+      .interval_end_q(interval_end_q),
+      .segment_start_q(segment_start_q),
+      .segment_end_q(segment_end_q),
+      .block_start_q(block_start_q),
+      .in_block_q(in_block_q),
+      .block_end_q(block_end_q),
+      .fll_valid_q(fll_valid_q),
+      .periods_next_q(periods_next_q),
+      .decide_q(decide_q),
+      .symbol_start_q(symbol_start_q),
+      .symbol_in_q(symbol_in_q),
+      .symbol_end_q(symbol_end_q),
+      .symbol_erase_q(symbol_erase_q),
+      .symbol_first_q(symbol_first_q),
+      .search_in_q(search_in_q),
+      .search_first_q(search_first_q),
+      .search_last_q(search_last_q),
+      .search_final_q(search_final_q),
+      .search_periods_q(search_periods_q)
+  );
 
   // Wipe off NH10 and NH20
   wiped_sum_t data_early_q;
@@ -357,7 +246,6 @@ module chp_idu
   logic signed [PowerOperandWidth-1:0] job_multiply_a;
   logic signed [PowerOperandWidth-1:0] job_multiply_b;
   logic signed [SquareWidth-1:0] square_product;
-  logic signed [SquareWidth-1:0] square_re_q;
 
   assign square_turn  = window == WindowWidth'(AtWipe + 1) || window == WindowWidth'(AtWipe + 2);
   assign square_input = (window == WindowWidth'(AtWipe + 1)) ? power_input_q.re : power_input_q.im;
@@ -375,70 +263,34 @@ module chp_idu
   );
 
   // Add segment, interval and C/N0 block sums
-  always_ff @(posedge clk) begin
-    if (window == WindowWidth'(AtState)) begin
-      state_q <= state_read;
-    end
-
-    if (window == WindowWidth'(AtSum)) begin
-      logic clear;
-      logic pilot;
-      clear = interval_start_q;
-      pilot = has_pilot && in_interval_q;
-      state_q.early.re <= add_pilot(state_q.early.re, clear, pilot, pilot_early_q.re);
-      state_q.early.im <= add_pilot(state_q.early.im, clear, pilot, pilot_early_q.im);
-      state_q.prompt.re <= add_pilot(state_q.prompt.re, clear, pilot, pilot_prompt_q.re);
-      state_q.prompt.im <= add_pilot(state_q.prompt.im, clear, pilot, pilot_prompt_q.im);
-      state_q.late.re <= add_pilot(state_q.late.re, clear, pilot, pilot_late_q.re);
-      state_q.late.im <= add_pilot(state_q.late.im, clear, pilot, pilot_late_q.im);
-      state_q.segment_early.re <= add_segment(
-          state_q.segment_early.re, segment_start_q, data_early_q.re
-      );
-      state_q.segment_early.im <= add_segment(
-          state_q.segment_early.im, segment_start_q, data_early_q.im
-      );
-      state_q.segment_prompt.re <= add_segment(
-          state_q.segment_prompt.re, segment_start_q, data_prompt_q.re
-      );
-      state_q.segment_prompt.im <= add_segment(
-          state_q.segment_prompt.im, segment_start_q, data_prompt_q.im
-      );
-      state_q.segment_late.re <= add_segment(
-          state_q.segment_late.re, segment_start_q, data_late_q.re
-      );
-      state_q.segment_late.im <= add_segment(
-          state_q.segment_late.im, segment_start_q, data_late_q.im
-      );
-      state_q.block_sum.re <= add_segment(state_q.block_sum.re, block_start_q, power_input_q.re);
-      state_q.block_sum.im <= add_segment(state_q.block_sum.im, block_start_q, power_input_q.im);
-      if (symbol_in_q) begin
-        state_q.symbol_sum <= add_segment(state_q.symbol_sum, symbol_start_q, data_prompt_q.re);
-      end
-    end
-
-    // Remove the symbol by decision and add the segment
-    if (window == WindowWidth'(AtSymbol)) begin
-      logic enable;
-      logic negate;
-      enable = has_data && segment_end_q;
-      negate = decide_q && state_q.segment_prompt.re < 0;
-      state_q.early.re <= add_symbol(state_q.early.re, enable, negate, state_q.segment_early.re);
-      state_q.early.im <= add_symbol(state_q.early.im, enable, negate, state_q.segment_early.im);
-      state_q.prompt.re <= add_symbol(state_q.prompt.re, enable, negate, state_q.segment_prompt.re);
-      state_q.prompt.im <= add_symbol(state_q.prompt.im, enable, negate, state_q.segment_prompt.im);
-      state_q.late.re <= add_symbol(state_q.late.re, enable, negate, state_q.segment_late.re);
-      state_q.late.im <= add_symbol(state_q.late.im, enable, negate, state_q.segment_late.im);
-    end
-
-    // Collect the squares and add the block power
-    if (window == WindowWidth'(AtWipe + 1 + 2)) begin
-      square_re_q <= square_product;
-    end
-    if (window == WindowWidth'(AtPower)) begin
-      state_q.block_power <= (block_start_q ? '0 : state_q.block_power)
-          + PowerWidth'(unsigned'(square_re_q)) + PowerWidth'(unsigned'(square_product));
-    end
-  end
+  chp_idu_sums sums (
+      .clk(clk),
+      .load(window == WindowWidth'(AtState)),
+      .sum(window == WindowWidth'(AtSum)),
+      .symbol(window == WindowWidth'(AtSymbol)),
+      .square_done(window == WindowWidth'(AtWipe + 1 + 2)),
+      .power(window == WindowWidth'(AtPower)),
+      .state_read(state_read),
+      .data_early(data_early_q),
+      .data_prompt(data_prompt_q),
+      .data_late(data_late_q),
+      .pilot_early(pilot_early_q),
+      .pilot_prompt(pilot_prompt_q),
+      .pilot_late(pilot_late_q),
+      .power_input(power_input_q),
+      .has_data(has_data),
+      .has_pilot(has_pilot),
+      .interval_start(interval_start_q),
+      .in_interval(in_interval_q),
+      .segment_start(segment_start_q),
+      .segment_end(segment_end_q),
+      .block_start(block_start_q),
+      .symbol_start(symbol_start_q),
+      .symbol_in(symbol_in_q),
+      .decide(decide_q),
+      .square_product(square_product),
+      .state_q(state_q)
+  );
 
   // Write the new integration state
   always_comb begin
