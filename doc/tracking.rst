@@ -765,14 +765,10 @@ discriminator job through ``chp_idu_discriminate`` and the modules it contains.
    * - ``chp_idu_nh20``
      - NH20 search
    * - ``chp_idu_discriminate``
-     - Job contexts and schedule, tracking state store, operand selection for the CORDIC, packet,
-       lock event and tracking state update
-   * - ``chp_idu_operands``
-     - Normalized sums, power products and DLL envelopes
+     - Job contexts and schedule, tracking state store, normalized sums and products, FLL error,
+       lock detectors, C/N0, packet, lock event and tracking state update
    * - ``chp_idu_normalize``, ``chp_idu_cordic``
      - Shared normalizer and CORDIC
-   * - ``chp_idu_lock``
-     - FLL error, lock detector filters, C/N0, dot-product scaling and the lock flags
    * - ``chp_idu_pair``
      - Inter-antenna phase difference (dual build)
    * - ``chp_idu_outputs``, ``chp_idu_queue``
