@@ -767,8 +767,10 @@ discriminator job through ``chp_idu_discriminate`` and the modules it contains.
    * - ``chp_idu_discriminate``
      - Job contexts and schedule, tracking state store, normalized sums and products, FLL error,
        lock detectors, C/N0, packet, lock event and tracking state update
+   * - ``chp_idu_issue``
+     - Operands of each job step for the shared multiplier and CORDIC
    * - ``chp_idu_normalize``, ``chp_idu_cordic``
-     - Shared normalizer and CORDIC
+     - Shared normalizer and CORDIC, placed in ``chp_idu_issue``
    * - ``chp_idu_pair``
      - Inter-antenna phase difference (dual build)
    * - ``chp_idu_outputs``, ``chp_idu_queue``
@@ -783,6 +785,12 @@ discriminator job through ``chp_idu_discriminate`` and the modules it contains.
      - Two-stage signed multiplier
    * - ``chp_idu_checker``
      - Bound assertions of the unit
+
+The step datapaths of a job (normalization, products, filters and C/N0) stay in
+``chp_idu_discriminate`` with the two job contexts, because they read a context by its slot. Passing
+the contexts to another module as ports keeps synthesis from mapping them as two-word memories, and
+a build with those steps in modules of their own came out about 1,500 cells larger in
+``make synth_unit UNIT=chp_idu``.
 
 Storage
 -------

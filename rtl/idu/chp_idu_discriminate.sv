@@ -74,22 +74,6 @@ module chp_idu_discriminate
   localparam int unsigned JobCycles = AtFinish + 1;
   localparam int unsigned TimerWidth = $clog2(JobCycles + 1);
 
-  typedef enum logic [2:0] {
-    OpPrompt,
-    OpEarly,
-    OpLate,
-    OpNp,
-    OpPhase,
-    OpDot,
-    OpDll
-  } operation_e;
-
-  typedef struct packed {
-    logic slot;
-    operation_e operation;
-  } tag_t;
-
-  localparam int unsigned TagWidth = $bits(tag_t);
   localparam int unsigned ShiftWidth = 6;
   localparam int unsigned LongWidth = 34;
 
@@ -272,116 +256,24 @@ module chp_idu_discriminate
     end
   end
 
-  // Shared multiplier, CORDIC and normalizer
+  // Shared arithmetic
   product_t multiply_product;
   logic signed [FilterWidth-1:0] scale_a;
   logic signed [15:0] scale_b;
   logic signed [FilterWidth+15:0] scale_product;
 
   logic operation_valid;
-  logic operation_linear;
-  logic operation_bypass;
-  operand_t operation_x;
-  operand_t operation_y;
-  tag_t operation_tag;
-
-  logic normal_valid;
-  logic normal_linear;
-  normal_t normal_x;
-  normal_t normal_y;
-  logic [TagWidth-1:0] normal_tag;
-
   logic result_valid;
   tag_t result_tag;
-  logic [TagWidth-1:0] result_tag_bits;
   angle_t result_angle;
   normal_t result_magnitude;
   ratio_t result_ratio;
 
-  assign result_tag = tag_t'(result_tag_bits);
-
-  // Select the operands of the job whose turn it is
+  // Select the operands of the C/N0 and dot-product scaling
   always_comb begin
-    multiply_busy = 1'b0;
-    multiply_a = '0;
-    multiply_b = '0;
     scale_a = '0;
     scale_b = '0;
-    operation_valid = 1'b0;
-    operation_linear = 1'b0;
-    operation_bypass = 1'b0;
-    operation_x = '0;
-    operation_y = '0;
-    operation_tag = '{slot: 1'b0, operation: OpPrompt};
     for (int s = 0; s < 2; s++) begin
-      if (at_cycle[s][AtNbpRe]) begin
-        multiply_busy = 1'b1;
-        multiply_a = PowerOperandWidth'(job_q[s].block_sum.re >>> NbpShift);
-        multiply_b = PowerOperandWidth'(job_q[s].block_sum.re >>> NbpShift);
-      end
-      if (at_cycle[s][AtNbpIm]) begin
-        multiply_busy = 1'b1;
-        multiply_a = PowerOperandWidth'(job_q[s].block_sum.im >>> NbpShift);
-        multiply_b = PowerOperandWidth'(job_q[s].block_sum.im >>> NbpShift);
-      end
-      if (at_cycle[s][AtIssuePrompt]) begin
-        multiply_busy = 1'b1;
-        multiply_a = PowerOperandWidth'(prompt_q.re);
-        multiply_b = PowerOperandWidth'(prompt_q.re);
-        operation_valid = job_q[s].interval_end;
-        operation_bypass = 1'b1;
-        operation_x = OperandWidth'(prompt_q.re);
-        operation_y = OperandWidth'(prompt_q.im);
-        operation_tag = '{slot: 1'(s), operation: OpPrompt};
-      end
-      if (at_cycle[s][AtIssueEarly]) begin
-        multiply_busy = 1'b1;
-        multiply_a = PowerOperandWidth'(prompt_q.im);
-        multiply_b = PowerOperandWidth'(prompt_q.im);
-        operation_valid = job_q[s].interval_end;
-        operation_bypass = 1'b1;
-        operation_x = OperandWidth'(early_q.re);
-        operation_y = OperandWidth'(early_q.im);
-        operation_tag = '{slot: 1'(s), operation: OpEarly};
-      end
-      if (at_cycle[s][AtIssueLate]) begin
-        multiply_busy = 1'b1;
-        multiply_a = PowerOperandWidth'(prompt_q.re);
-        multiply_b = PowerOperandWidth'(prompt_q.im);
-        operation_valid = job_q[s].interval_end;
-        operation_bypass = 1'b1;
-        operation_x = OperandWidth'(late_q.re);
-        operation_y = OperandWidth'(late_q.im);
-        operation_tag = '{slot: 1'(s), operation: OpLate};
-      end
-      if (at_cycle[s][AtIssueNp]) begin
-        operation_valid = job_q[s].block_end && (job_q[s].block_power >> WbpShift) != '0;
-        operation_linear = 1'b1;
-        operation_x = OperandWidth'((job_q[s].block_power >> WbpShift) << NpDivisorShift);
-        operation_y = nbp_q;
-        operation_tag = '{slot: 1'(s), operation: OpNp};
-      end
-      if (at_cycle[s][AtIssuePhase]) begin
-        operation_valid = job_q[s].interval_end && power_sum_q != '0;
-        operation_linear = 1'b1;
-        operation_x = power_sum_q;
-        operation_y = power_difference_q;
-        operation_tag = '{slot: 1'(s), operation: OpPhase};
-      end
-      if (at_cycle[s][AtIssueDot]) begin
-        operation_valid = job_q[s].interval_end && job_q[s].pll_dot && power_sum_q != '0;
-        operation_linear = 1'b1;
-        operation_x = power_sum_q;
-        operation_y = OperandWidth'(iq_q);
-        operation_tag = '{slot: 1'(s), operation: OpDot};
-      end
-      if (at_cycle[s][AtIssueDll]) begin
-        operation_valid = job_q[s].interval_end && envelope_sum_q != '0;
-        operation_linear = 1'b1;
-        operation_x = envelope_sum_q;
-        operation_y = envelope_difference_q;
-        operation_tag = '{slot: 1'(s), operation: OpDll};
-      end
       if (at_cycle[s][AtScaleCn0]) begin
         scale_a = FilterWidth'($signed({1'b0, log_a_q}) - $signed({1'b0, log_b_q}));
         scale_b = 16'(Cn0Scale);
@@ -405,40 +297,55 @@ module chp_idu_discriminate
       .product(scale_product)
   );
 
-  chp_idu_normalize #(
-      .TagWidth(TagWidth)
-  ) normalize (
-      .clk(clk),
-      .rst(rst),
-      .in_valid(operation_valid),
-      .in_linear(operation_linear),
-      .in_bypass(operation_bypass),
-      .in_x(operation_x),
-      .in_y(operation_y),
-      .in_tag(operation_tag),
-      .out_valid(normal_valid),
-      .out_linear(normal_linear),
-      .out_x(normal_x),
-      .out_y(normal_y),
-      .out_tag(normal_tag)
-  );
+  // Issue the job steps to the shared multiplier and CORDIC
+  logic signed [PowerOperandWidth-1:0] block_sum_re[2];
+  logic signed [PowerOperandWidth-1:0] block_sum_im[2];
+  logic [PowerWidth-WbpShift-1:0] block_power[2];
 
-  chp_idu_cordic #(
-      .InputWidth(NormalWidth),
-      .TagWidth  (TagWidth)
-  ) cordic (
+  always_comb begin
+    for (int s = 0; s < 2; s++) begin
+      block_sum_re[s] = PowerOperandWidth'(job_q[s].block_sum.re >>> NbpShift);
+      block_sum_im[s] = PowerOperandWidth'(job_q[s].block_sum.im >>> NbpShift);
+      block_power[s]  = (PowerWidth - WbpShift)'(job_q[s].block_power >> WbpShift);
+    end
+  end
+
+  chp_idu_issue issue (
       .clk(clk),
       .rst(rst),
-      .in_valid(normal_valid),
-      .in_linear(normal_linear),
-      .in_x(normal_x),
-      .in_y(normal_y),
-      .in_tag(normal_tag),
-      .out_valid(result_valid),
-      .out_tag(result_tag_bits),
-      .out_angle(result_angle),
-      .out_magnitude(result_magnitude),
-      .out_ratio(result_ratio)
+      .nbp_re_turn({at_cycle[1][AtNbpRe], at_cycle[0][AtNbpRe]}),
+      .nbp_im_turn({at_cycle[1][AtNbpIm], at_cycle[0][AtNbpIm]}),
+      .prompt_turn({at_cycle[1][AtIssuePrompt], at_cycle[0][AtIssuePrompt]}),
+      .early_turn({at_cycle[1][AtIssueEarly], at_cycle[0][AtIssueEarly]}),
+      .late_turn({at_cycle[1][AtIssueLate], at_cycle[0][AtIssueLate]}),
+      .np_turn({at_cycle[1][AtIssueNp], at_cycle[0][AtIssueNp]}),
+      .phase_turn({at_cycle[1][AtIssuePhase], at_cycle[0][AtIssuePhase]}),
+      .dot_turn({at_cycle[1][AtIssueDot], at_cycle[0][AtIssueDot]}),
+      .dll_turn({at_cycle[1][AtIssueDll], at_cycle[0][AtIssueDll]}),
+      .interval_end({job_q[1].interval_end, job_q[0].interval_end}),
+      .block_end({job_q[1].block_end, job_q[0].block_end}),
+      .pll_dot({job_q[1].pll_dot, job_q[0].pll_dot}),
+      .block_sum_re(block_sum_re),
+      .block_sum_im(block_sum_im),
+      .block_power(block_power),
+      .early_q(early_q),
+      .prompt_q(prompt_q),
+      .late_q(late_q),
+      .nbp_q(nbp_q),
+      .iq_q(iq_q),
+      .power_sum_q(power_sum_q),
+      .power_difference_q(power_difference_q),
+      .envelope_sum_q(envelope_sum_q),
+      .envelope_difference_q(envelope_difference_q),
+      .multiply_busy(multiply_busy),
+      .multiply_a(multiply_a),
+      .multiply_b(multiply_b),
+      .operation_valid(operation_valid),
+      .result_valid(result_valid),
+      .result_tag(result_tag),
+      .result_angle(result_angle),
+      .result_magnitude(result_magnitude),
+      .result_ratio(result_ratio)
   );
 
   // Slot at each step of the schedule. Jobs start at least 32 cycles apart, so no step holds two

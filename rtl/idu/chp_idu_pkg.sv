@@ -172,6 +172,22 @@ package chp_idu_pkg;
     logic [Cn0Width-1:0] code_lock_threshold;
   } job_t;
 
+  // Operations of a discriminator job on the shared CORDIC and the job slot they belong to
+  typedef enum logic [2:0] {
+    OpPrompt,
+    OpEarly,
+    OpLate,
+    OpNp,
+    OpPhase,
+    OpDot,
+    OpDll
+  } operation_e;
+
+  typedef struct packed {
+    logic slot;
+    operation_e operation;
+  } tag_t;
+
   // Wipe, position and length helpers of the integration window
   function automatic wiped_t wipe(acc_t value, logic negate);
     return negate ? -WipedWidth'(value) : WipedWidth'(value);
