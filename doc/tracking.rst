@@ -729,8 +729,8 @@ in the cycles of the C/N0 squares.
      - Flops
      - Macros
      - Budget (cells)
-   * - 102,012
-     - 13,031
+   * - 103,531
+     - 13,171
      - 23
      - 40,000
 
@@ -765,12 +765,14 @@ discriminator job through ``chp_idu_discriminate`` and the modules it contains.
    * - ``chp_idu_nh20``
      - NH20 search
    * - ``chp_idu_discriminate``
-     - Job contexts and schedule, tracking state store, normalized sums and products, FLL error,
-       lock detectors, C/N0, packet, lock event and tracking state update
-   * - ``chp_idu_issue``
-     - Operands of each job step for the shared multiplier and CORDIC
+     - Job contexts and schedule, tracking state store, operand selection for the CORDIC, packet,
+       lock event and tracking state update
+   * - ``chp_idu_operands``
+     - Normalized sums, power products and DLL envelopes
    * - ``chp_idu_normalize``, ``chp_idu_cordic``
-     - Shared normalizer and CORDIC, placed in ``chp_idu_issue``
+     - Shared normalizer and CORDIC
+   * - ``chp_idu_lock``
+     - FLL error, lock detector filters, C/N0, dot-product scaling and the lock flags
    * - ``chp_idu_pair``
      - Inter-antenna phase difference (dual build)
    * - ``chp_idu_outputs``, ``chp_idu_queue``
@@ -785,12 +787,6 @@ discriminator job through ``chp_idu_discriminate`` and the modules it contains.
      - Two-stage signed multiplier
    * - ``chp_idu_checker``
      - Bound assertions of the unit
-
-The step datapaths of a job (normalization, products, filters and C/N0) stay in
-``chp_idu_discriminate`` with the two job contexts, because they read a context by its slot. Passing
-the contexts to another module as ports keeps synthesis from mapping them as two-word memories, and
-a build with those steps in modules of their own came out about 1,500 cells larger in
-``make synth_unit UNIT=chp_idu``.
 
 Storage
 -------

@@ -1,4 +1,4 @@
-// Discriminators, lock detectors and C/N0
+// Discriminator jobs
 
 module chp_idu_discriminate
   import chp_pkg::*;
@@ -41,44 +41,25 @@ module chp_idu_discriminate
     output logic        [Cn0Width-1:0] status_cn0
 );
 
-  // Schedule of a job, in cycles after its start. Jobs start at least 32 cycles apart and every
-  // shared resource is used at offsets less than 32 cycles apart, so two jobs never meet on one.
-  localparam int unsigned AtNormalizeShift = 1;
-  localparam int unsigned AtNormalizeApply = 2;
-  localparam int unsigned AtNbpRe = 0;
-  localparam int unsigned AtNbpIm = 1;
-  localparam int unsigned AtNbpSum = 4;
-  localparam int unsigned AtIssuePrompt = 3;
-  localparam int unsigned AtIssueEarly = 4;
-  localparam int unsigned AtIssueLate = 5;
-  localparam int unsigned AtIssueNp = 6;
-  localparam int unsigned AtPowerOperands = 8;
-  localparam int unsigned AtIssuePhase = 9;
-  localparam int unsigned AtIssueDot = 10;
-  localparam int unsigned AtDllOperands = 26;
-  localparam int unsigned AtIssueDll = 27;
-  localparam int unsigned MultiplyLatency = 2;
-  localparam int unsigned OperationLatency = 20;
-  localparam int unsigned AtFrequency = AtIssueEarly + OperationLatency;
-  localparam int unsigned AtPair = AtIssueLate + OperationLatency;
-  localparam int unsigned AtFrequencyFilter = AtPair;
-  localparam int unsigned AtMu = AtIssueNp + OperationLatency + 1;
-  localparam int unsigned AtCn0Operands = AtMu + 1;
-  localparam int unsigned AtLogarithm = AtCn0Operands + 1;
-  localparam int unsigned AtPhaseFilter = AtIssuePhase + OperationLatency + 1;
-  localparam int unsigned AtScaleCn0 = AtLogarithm + 1;
-  localparam int unsigned AtScaleDot = AtScaleCn0 + 1;
-  localparam int unsigned AtCn0 = AtScaleCn0 + MultiplyLatency;
-  localparam int unsigned AtDot = AtScaleDot + MultiplyLatency;
-  localparam int unsigned AtFinish = AtIssueDll + OperationLatency + 1;
   localparam int unsigned JobCycles = AtFinish + 1;
   localparam int unsigned TimerWidth = $clog2(JobCycles + 1);
 
-  localparam int unsigned ShiftWidth = 6;
-  localparam int unsigned LongWidth = 34;
+  typedef enum logic [2:0] {
+    OpPrompt,
+    OpEarly,
+    OpLate,
+    OpNp,
+    OpPhase,
+    OpDot,
+    OpDll
+  } operation_e;
 
-  typedef logic signed [LongWidth-1:0] long_t;
-  typedef logic signed [2*PowerOperandWidth-1:0] product_t;
+  typedef struct packed {
+    logic slot;
+    operation_e operation;
+  } tag_t;
+
+  localparam int unsigned TagWidth = $bits(tag_t);
 
   // Per-job context, two jobs in flight at most
   job_t job_q[2];
@@ -95,18 +76,11 @@ module chp_idu_discriminate
   logic dll_issued_q[2];
 
   // Step results. Each lives for fewer than 32 cycles, so one copy serves both jobs.
-  logic [CombinedWidth:0] largest_q;
-  logic [ShiftWidth-1:0] shift_q;
-  logic shift_right_q;
   normal_sum_t early_q;
   normal_sum_t prompt_q;
   normal_sum_t late_q;
-  product_t nbp_re_q;
-  product_t nbp_im_q;
   operand_t nbp_q;
-  product_t ii_q;
-  product_t qq_q;
-  product_t iq_q;
+  logic signed [2*PowerOperandWidth-1:0] iq_q;
   operand_t power_sum_q;
   operand_t power_difference_q;
   operand_t envelope_sum_q;
@@ -115,12 +89,9 @@ module chp_idu_discriminate
   filter_t phase_filter_q;
   filter_t frequency_filter_q;
   filter_t mu_q;
-  logic signed [FilterWidth+1:0] cn0_a_q;
-  logic signed [FilterWidth+1:0] cn0_b_q;
-  logic [LogWidth-1:0] log_a_q;
-  logic [LogWidth-1:0] log_b_q;
   logic [Cn0Width-1:0] cn0_q;
   disc_t pll_dot_q;
+  lock_flags_t locks_new;
 
   logic [JobCycles-1:0] at_cycle[2];
   logic [1:0] killed;
@@ -143,30 +114,6 @@ module chp_idu_discriminate
       .read_data(track_read)
   );
 
-
-  function automatic logic [CombinedWidth:0] magnitude(combined_t value);
-    return value[CombinedWidth-1] ? -(CombinedWidth + 1)'(value) : (CombinedWidth + 1)'(value);
-  endfunction
-
-
-  function automatic normal_t scale(combined_t value, logic right, logic [ShiftWidth-1:0] amount);
-    logic signed [CombinedWidth+NormalBits:0] wide;
-    wide = (CombinedWidth + NormalBits + 1)'(value);
-    if (right) begin
-      wide = wide >>> amount;
-    end else begin
-      wide = wide <<< amount;
-    end
-    return NormalWidth'(wide);
-  endfunction
-
-  function automatic disc_t saturate16(logic signed [LongWidth-1:0] value);
-    if (value > LongWidth'(32767)) return 16'sd32767;
-    if (value < -LongWidth'(32768)) return -16'sd32768;
-    return DiscWidth'(value);
-  endfunction
-
-
   // Decode the schedule position of each job
   always_comb begin
     for (int s = 0; s < 2; s++) begin
@@ -174,21 +121,6 @@ module chp_idu_discriminate
       for (int unsigned t = 0; t < JobCycles; t++) begin
         at_cycle[s][t] = busy[s] && 32'(timer[s]) == t;
       end
-    end
-  end
-
-  // Compare the smoothed detectors of the finishing job with its thresholds
-  lock_flags_t locks_new;
-
-  always_comb begin
-    logic s;
-    s = at_cycle[1][AtFinish];
-    locks_new = track_q[s].locks;
-    if (job_q[s].interval_end) begin
-      locks_new.phase = phase_filter_q >= FilterWidth'(job_q[s].phase_lock_threshold);
-      locks_new.frequency = frequency_filter_q <
-          $signed({2'b00, job_q[s].frequency_lock_threshold});
-      locks_new.code = cn0_q >= job_q[s].code_lock_threshold;
     end
   end
 
@@ -256,100 +188,150 @@ module chp_idu_discriminate
     end
   end
 
-  // Shared arithmetic
-  product_t multiply_product;
-  logic signed [FilterWidth-1:0] scale_a;
-  logic signed [15:0] scale_b;
-  logic signed [FilterWidth+15:0] scale_product;
-
+  // Shared normalizer and CORDIC
   logic operation_valid;
+  logic operation_linear;
+  logic operation_bypass;
+  operand_t operation_x;
+  operand_t operation_y;
+  tag_t operation_tag;
+
+  logic normal_valid;
+  logic normal_linear;
+  normal_t normal_x;
+  normal_t normal_y;
+  logic [TagWidth-1:0] normal_tag;
+
   logic result_valid;
   tag_t result_tag;
+  logic [TagWidth-1:0] result_tag_bits;
   angle_t result_angle;
   normal_t result_magnitude;
   ratio_t result_ratio;
 
-  // Select the operands of the C/N0 and dot-product scaling
+  assign result_tag = tag_t'(result_tag_bits);
+
+  // Select the operands of the job whose turn it is
   always_comb begin
-    scale_a = '0;
-    scale_b = '0;
+    multiply_busy = 1'b0;
+    multiply_a = '0;
+    multiply_b = '0;
+    operation_valid = 1'b0;
+    operation_linear = 1'b0;
+    operation_bypass = 1'b0;
+    operation_x = '0;
+    operation_y = '0;
+    operation_tag = '{slot: 1'b0, operation: OpPrompt};
     for (int s = 0; s < 2; s++) begin
-      if (at_cycle[s][AtScaleCn0]) begin
-        scale_a = FilterWidth'($signed({1'b0, log_a_q}) - $signed({1'b0, log_b_q}));
-        scale_b = 16'(Cn0Scale);
+      if (at_cycle[s][AtNbpRe]) begin
+        multiply_busy = 1'b1;
+        multiply_a = PowerOperandWidth'(job_q[s].block_sum.re >>> NbpShift);
+        multiply_b = PowerOperandWidth'(job_q[s].block_sum.re >>> NbpShift);
       end
-      if (at_cycle[s][AtScaleDot]) begin
-        scale_a = FilterWidth'(dot_ratio_q[s]);
-        scale_b = 16'(DotScale);
+      if (at_cycle[s][AtNbpIm]) begin
+        multiply_busy = 1'b1;
+        multiply_a = PowerOperandWidth'(job_q[s].block_sum.im >>> NbpShift);
+        multiply_b = PowerOperandWidth'(job_q[s].block_sum.im >>> NbpShift);
+      end
+      if (at_cycle[s][AtIssuePrompt]) begin
+        multiply_busy = 1'b1;
+        multiply_a = PowerOperandWidth'(prompt_q.re);
+        multiply_b = PowerOperandWidth'(prompt_q.re);
+        operation_valid = job_q[s].interval_end;
+        operation_bypass = 1'b1;
+        operation_x = OperandWidth'(prompt_q.re);
+        operation_y = OperandWidth'(prompt_q.im);
+        operation_tag = '{slot: 1'(s), operation: OpPrompt};
+      end
+      if (at_cycle[s][AtIssueEarly]) begin
+        multiply_busy = 1'b1;
+        multiply_a = PowerOperandWidth'(prompt_q.im);
+        multiply_b = PowerOperandWidth'(prompt_q.im);
+        operation_valid = job_q[s].interval_end;
+        operation_bypass = 1'b1;
+        operation_x = OperandWidth'(early_q.re);
+        operation_y = OperandWidth'(early_q.im);
+        operation_tag = '{slot: 1'(s), operation: OpEarly};
+      end
+      if (at_cycle[s][AtIssueLate]) begin
+        multiply_busy = 1'b1;
+        multiply_a = PowerOperandWidth'(prompt_q.re);
+        multiply_b = PowerOperandWidth'(prompt_q.im);
+        operation_valid = job_q[s].interval_end;
+        operation_bypass = 1'b1;
+        operation_x = OperandWidth'(late_q.re);
+        operation_y = OperandWidth'(late_q.im);
+        operation_tag = '{slot: 1'(s), operation: OpLate};
+      end
+      if (at_cycle[s][AtIssueNp]) begin
+        operation_valid = job_q[s].block_end && (job_q[s].block_power >> WbpShift) != '0;
+        operation_linear = 1'b1;
+        operation_x = OperandWidth'((job_q[s].block_power >> WbpShift) << NpDivisorShift);
+        operation_y = nbp_q;
+        operation_tag = '{slot: 1'(s), operation: OpNp};
+      end
+      if (at_cycle[s][AtIssuePhase]) begin
+        operation_valid = job_q[s].interval_end && power_sum_q != '0;
+        operation_linear = 1'b1;
+        operation_x = power_sum_q;
+        operation_y = power_difference_q;
+        operation_tag = '{slot: 1'(s), operation: OpPhase};
+      end
+      if (at_cycle[s][AtIssueDot]) begin
+        operation_valid = job_q[s].interval_end && job_q[s].pll_dot && power_sum_q != '0;
+        operation_linear = 1'b1;
+        operation_x = power_sum_q;
+        operation_y = OperandWidth'(iq_q);
+        operation_tag = '{slot: 1'(s), operation: OpDot};
+      end
+      if (at_cycle[s][AtIssueDll]) begin
+        operation_valid = job_q[s].interval_end && envelope_sum_q != '0;
+        operation_linear = 1'b1;
+        operation_x = envelope_sum_q;
+        operation_y = envelope_difference_q;
+        operation_tag = '{slot: 1'(s), operation: OpDll};
       end
     end
   end
 
-  assign multiply_product = multiply_result;
-
-  chp_idu_multiply #(
-      .AWidth(FilterWidth),
-      .BWidth(16)
-  ) scale_multiply (
-      .clk(clk),
-      .a(scale_a),
-      .b(scale_b),
-      .product(scale_product)
-  );
-
-  // Issue the job steps to the shared multiplier and CORDIC
-  logic signed [PowerOperandWidth-1:0] block_sum_re[2];
-  logic signed [PowerOperandWidth-1:0] block_sum_im[2];
-  logic [PowerWidth-WbpShift-1:0] block_power[2];
-
-  always_comb begin
-    for (int s = 0; s < 2; s++) begin
-      block_sum_re[s] = PowerOperandWidth'(job_q[s].block_sum.re >>> NbpShift);
-      block_sum_im[s] = PowerOperandWidth'(job_q[s].block_sum.im >>> NbpShift);
-      block_power[s]  = (PowerWidth - WbpShift)'(job_q[s].block_power >> WbpShift);
-    end
-  end
-
-  chp_idu_issue issue (
+  chp_idu_normalize #(
+      .TagWidth(TagWidth)
+  ) normalize (
       .clk(clk),
       .rst(rst),
-      .nbp_re_turn({at_cycle[1][AtNbpRe], at_cycle[0][AtNbpRe]}),
-      .nbp_im_turn({at_cycle[1][AtNbpIm], at_cycle[0][AtNbpIm]}),
-      .prompt_turn({at_cycle[1][AtIssuePrompt], at_cycle[0][AtIssuePrompt]}),
-      .early_turn({at_cycle[1][AtIssueEarly], at_cycle[0][AtIssueEarly]}),
-      .late_turn({at_cycle[1][AtIssueLate], at_cycle[0][AtIssueLate]}),
-      .np_turn({at_cycle[1][AtIssueNp], at_cycle[0][AtIssueNp]}),
-      .phase_turn({at_cycle[1][AtIssuePhase], at_cycle[0][AtIssuePhase]}),
-      .dot_turn({at_cycle[1][AtIssueDot], at_cycle[0][AtIssueDot]}),
-      .dll_turn({at_cycle[1][AtIssueDll], at_cycle[0][AtIssueDll]}),
-      .interval_end({job_q[1].interval_end, job_q[0].interval_end}),
-      .block_end({job_q[1].block_end, job_q[0].block_end}),
-      .pll_dot({job_q[1].pll_dot, job_q[0].pll_dot}),
-      .block_sum_re(block_sum_re),
-      .block_sum_im(block_sum_im),
-      .block_power(block_power),
-      .early_q(early_q),
-      .prompt_q(prompt_q),
-      .late_q(late_q),
-      .nbp_q(nbp_q),
-      .iq_q(iq_q),
-      .power_sum_q(power_sum_q),
-      .power_difference_q(power_difference_q),
-      .envelope_sum_q(envelope_sum_q),
-      .envelope_difference_q(envelope_difference_q),
-      .multiply_busy(multiply_busy),
-      .multiply_a(multiply_a),
-      .multiply_b(multiply_b),
-      .operation_valid(operation_valid),
-      .result_valid(result_valid),
-      .result_tag(result_tag),
-      .result_angle(result_angle),
-      .result_magnitude(result_magnitude),
-      .result_ratio(result_ratio)
+      .in_valid(operation_valid),
+      .in_linear(operation_linear),
+      .in_bypass(operation_bypass),
+      .in_x(operation_x),
+      .in_y(operation_y),
+      .in_tag(operation_tag),
+      .out_valid(normal_valid),
+      .out_linear(normal_linear),
+      .out_x(normal_x),
+      .out_y(normal_y),
+      .out_tag(normal_tag)
+  );
+
+  chp_idu_cordic #(
+      .InputWidth(NormalWidth),
+      .TagWidth  (TagWidth)
+  ) cordic (
+      .clk(clk),
+      .rst(rst),
+      .in_valid(normal_valid),
+      .in_linear(normal_linear),
+      .in_x(normal_x),
+      .in_y(normal_y),
+      .in_tag(normal_tag),
+      .out_valid(result_valid),
+      .out_tag(result_tag_bits),
+      .out_angle(result_angle),
+      .out_magnitude(result_magnitude),
+      .out_ratio(result_ratio)
   );
 
   // Slot at each step of the schedule. Jobs start at least 32 cycles apart, so no step holds two
-  // jobs, and every step below has one datapath that serves whichever slot is there.
+  // jobs, and each step has one datapath that serves whichever slot is there.
   logic [JobCycles-1:0] at_step;
   logic [JobCycles-1:0] step_slot;
 
@@ -395,145 +377,49 @@ module chp_idu_discriminate
     end
   end
 
-  // Run the shared steps of the schedule
-  always_ff @(posedge clk) begin
-    // Normalize the three sums with one shift. The bit length of the largest magnitude is that of
-    // the OR of all magnitudes, which avoids a comparator tree.
-    if (at_step[0]) begin
-      logic s;
-      s = step_slot[0];
-      largest_q <= magnitude(
-          job_q[s].early.re
-      ) | magnitude(
-          job_q[s].early.im
-      ) | magnitude(
-          job_q[s].prompt.re
-      ) | magnitude(
-          job_q[s].prompt.im
-      ) | magnitude(
-          job_q[s].late.re
-      ) | magnitude(
-          job_q[s].late.im
-      );
-    end
-    if (at_step[AtNormalizeShift]) begin
-      logic [ShiftWidth-1:0] length;
-      length = '0;
-      for (int unsigned i = 0; i <= CombinedWidth; i++) begin
-        if (largest_q[i]) length = ShiftWidth'(i + 1);
-      end
-      shift_right_q <= length > ShiftWidth'(NormalBits);
-      shift_q <= (length > ShiftWidth'(NormalBits)) ? length - ShiftWidth'(NormalBits)
-                                                       : ShiftWidth'(NormalBits) - length;
-    end
-    if (at_step[AtNormalizeApply]) begin
-      logic s;
-      s = step_slot[AtNormalizeApply];
-      early_q.re  <= scale(job_q[s].early.re, shift_right_q, shift_q);
-      early_q.im  <= scale(job_q[s].early.im, shift_right_q, shift_q);
-      prompt_q.re <= scale(job_q[s].prompt.re, shift_right_q, shift_q);
-      prompt_q.im <= scale(job_q[s].prompt.im, shift_right_q, shift_q);
-      late_q.re   <= scale(job_q[s].late.re, shift_right_q, shift_q);
-      late_q.im   <= scale(job_q[s].late.im, shift_right_q, shift_q);
-    end
+  // Normalize the sums and add the power products
+  chp_idu_operands operands (
+      .clk(clk),
+      .at_step(at_step[AtPowerOperands:0]),
+      .step_slot(step_slot[AtPowerOperands:0]),
+      .envelope_step(at_step[AtDllOperands]),
+      .envelope_slot(step_slot[AtDllOperands]),
+      .job(job_q),
+      .magnitude_early(magnitude_early_q),
+      .magnitude_late(magnitude_late_q),
+      .multiply_product(multiply_result),
+      .early_q(early_q),
+      .prompt_q(prompt_q),
+      .late_q(late_q),
+      .nbp_q(nbp_q),
+      .iq_q(iq_q),
+      .power_sum_q(power_sum_q),
+      .power_difference_q(power_difference_q),
+      .envelope_sum_q(envelope_sum_q),
+      .envelope_difference_q(envelope_difference_q)
+  );
 
-    // Collect and add the products
-    if (at_step[AtNbpRe+MultiplyLatency]) nbp_re_q <= multiply_product;
-    if (at_step[AtNbpIm+MultiplyLatency]) nbp_im_q <= multiply_product;
-    if (at_step[AtIssuePrompt+MultiplyLatency]) ii_q <= multiply_product;
-    if (at_step[AtIssueEarly+MultiplyLatency]) qq_q <= multiply_product;
-    if (at_step[AtIssueLate+MultiplyLatency]) iq_q <= multiply_product;
-    if (at_step[AtNbpSum]) begin
-      nbp_q <= OperandWidth'(nbp_re_q) + OperandWidth'(nbp_im_q);
-    end
-    if (at_step[AtPowerOperands]) begin
-      power_sum_q <= OperandWidth'(ii_q) + OperandWidth'(qq_q);
-      power_difference_q <= OperandWidth'(ii_q) - OperandWidth'(qq_q);
-    end
-    if (at_step[AtDllOperands]) begin
-      logic s;
-      s = step_slot[AtDllOperands];
-      envelope_sum_q <= OperandWidth'(magnitude_early_q[s]) + OperandWidth'(magnitude_late_q[s]);
-      envelope_difference_q <= OperandWidth'(magnitude_early_q[s])
-          - OperandWidth'(magnitude_late_q[s]);
-    end
-
-    // Frequency error from consecutive prompt angles
-    if (at_step[AtFrequency]) begin
-      logic   s;
-      angle_t difference;
-      s = step_slot[AtFrequency];
-      difference = theta_q[s] - track_q[s].theta_prev;
-      if (job_q[s].fll_two_quadrant && difference >= 16'sd16384) begin
-        difference = difference - 16'sd32767 - 16'sd1;
-      end else if (job_q[s].fll_two_quadrant && difference < -16'sd16384) begin
-        difference = difference + 16'sd32767 + 16'sd1;
-      end
-      fll_q <= job_q[s].fll_valid ? difference : '0;
-    end
-    if (at_step[AtFrequencyFilter]) begin
-      logic s;
-      filter_t size;
-      s = step_slot[AtFrequencyFilter];
-      size = fll_q[AngleWidth-1] ? -FilterWidth'(fll_q) : FilterWidth'(fll_q);
-      frequency_filter_q <= (job_q[s].interval_end && job_q[s].fll_valid) ? smooth(
-          track_q[s].frequency_filter, size, job_q[s].frequency_lock_shift
-      ) : track_q[s].frequency_filter;
-    end
-
-    // Phase lock filter
-    if (at_step[AtPhaseFilter]) begin
-      logic s;
-      s = step_slot[AtPhaseFilter];
-      phase_filter_q <= job_q[s].interval_end ? smooth(
-          track_q[s].phase_filter, FilterWidth'(phase_ratio_q[s]), job_q[s].phase_lock_shift
-      ) : track_q[s].phase_filter;
-    end
-
-    // C/N0 from the smoothed power ratio
-    if (at_step[AtMu]) begin
-      logic s;
-      s = step_slot[AtMu];
-      if (!np_issued_q[s]) begin
-        mu_q <= track_q[s].mu;
-      end else if (!track_q[s].mu_valid) begin
-        mu_q <= FilterWidth'(np_q[s]);
-      end else begin
-        mu_q <= smooth(track_q[s].mu, FilterWidth'(np_q[s]), job_q[s].cn0_shift);
-      end
-    end
-    if (at_step[AtCn0Operands]) begin
-      cn0_a_q <= (FilterWidth + 2)'(mu_q) - (FilterWidth + 2)'(MuOne);
-      cn0_b_q <= (FilterWidth + 2)'(MuBlock) - (FilterWidth + 2)'(mu_q);
-    end
-    if (at_step[AtLogarithm]) begin
-      log_a_q <= log2_fixed(FilterWidth'(cn0_a_q));
-      log_b_q <= log2_fixed(FilterWidth'(cn0_b_q));
-    end
-    if (at_step[AtCn0]) begin
-      logic s;
-      logic signed [FilterWidth+15:0] level;
-      s = step_slot[AtCn0];
-      // Keep the offset signed, or the whole sum and its shift become unsigned
-      level = (scale_product >>> Cn0ScaleShift) + $signed((FilterWidth + 16)'(Cn0Offset));
-      if (!np_issued_q[s]) begin
-        cn0_q <= track_q[s].cn0;
-      end else if (cn0_a_q <= 0) begin
-        cn0_q <= '0;
-      end else if (cn0_b_q <= 0) begin
-        cn0_q <= '1;
-      end else if (level < 0) begin
-        cn0_q <= '0;
-      end else if (level > (FilterWidth + 16)'(65535)) begin
-        cn0_q <= '1;
-      end else begin
-        cn0_q <= Cn0Width'(level);
-      end
-    end
-    if (at_step[AtDot]) begin
-      pll_dot_q <= saturate16(LongWidth'(scale_product >>> DotScaleShift));
-    end
-  end
+  // Frequency error, lock detectors and C/N0
+  chp_idu_lock lock (
+      .clk(clk),
+      .at_step(at_step[AtDot:AtFrequency]),
+      .step_slot(step_slot[AtDot:AtFrequency]),
+      .finish_slot(at_cycle[1][AtFinish]),
+      .job(job_q),
+      .track(track_q),
+      .theta(theta_q),
+      .np(np_q),
+      .phase_ratio(phase_ratio_q),
+      .dot_ratio(dot_ratio_q),
+      .np_issued(np_issued_q),
+      .fll_q(fll_q),
+      .phase_filter_q(phase_filter_q),
+      .frequency_filter_q(frequency_filter_q),
+      .mu_q(mu_q),
+      .cn0_q(cn0_q),
+      .pll_dot_q(pll_dot_q),
+      .locks_new(locks_new)
+  );
 
   // Assemble the packet, the lock flags and the new tracking state
   always_ff @(posedge clk) begin

@@ -172,21 +172,46 @@ package chp_idu_pkg;
     logic [Cn0Width-1:0] code_lock_threshold;
   } job_t;
 
-  // Operations of a discriminator job on the shared CORDIC and the job slot they belong to
-  typedef enum logic [2:0] {
-    OpPrompt,
-    OpEarly,
-    OpLate,
-    OpNp,
-    OpPhase,
-    OpDot,
-    OpDll
-  } operation_e;
+  // Schedule of a discriminator job, in cycles after its start. Jobs start at least 32 cycles apart
+  // and every shared resource is used at offsets less than 32 cycles apart, so two jobs never meet on
+  // one.
+  localparam int unsigned AtNormalizeShift = 1;
+  localparam int unsigned AtNormalizeApply = 2;
+  localparam int unsigned AtNbpRe = 0;
+  localparam int unsigned AtNbpIm = 1;
+  localparam int unsigned AtNbpSum = 4;
+  localparam int unsigned AtIssuePrompt = 3;
+  localparam int unsigned AtIssueEarly = 4;
+  localparam int unsigned AtIssueLate = 5;
+  localparam int unsigned AtIssueNp = 6;
+  localparam int unsigned AtPowerOperands = 8;
+  localparam int unsigned AtIssuePhase = 9;
+  localparam int unsigned AtIssueDot = 10;
+  localparam int unsigned AtDllOperands = 26;
+  localparam int unsigned AtIssueDll = 27;
+  localparam int unsigned MultiplyLatency = 2;
+  localparam int unsigned OperationLatency = 20;
+  localparam int unsigned AtFrequency = AtIssueEarly + OperationLatency;
+  localparam int unsigned AtPair = AtIssueLate + OperationLatency;
+  localparam int unsigned AtFrequencyFilter = AtPair;
+  localparam int unsigned AtMu = AtIssueNp + OperationLatency + 1;
+  localparam int unsigned AtCn0Operands = AtMu + 1;
+  localparam int unsigned AtLogarithm = AtCn0Operands + 1;
+  localparam int unsigned AtPhaseFilter = AtIssuePhase + OperationLatency + 1;
+  localparam int unsigned AtScaleCn0 = AtLogarithm + 1;
+  localparam int unsigned AtScaleDot = AtScaleCn0 + 1;
+  localparam int unsigned AtCn0 = AtScaleCn0 + MultiplyLatency;
+  localparam int unsigned AtDot = AtScaleDot + MultiplyLatency;
+  localparam int unsigned AtFinish = AtIssueDll + OperationLatency + 1;
 
-  typedef struct packed {
-    logic slot;
-    operation_e operation;
-  } tag_t;
+  // Discriminator outputs
+  localparam int unsigned LongWidth = 34;
+
+  function automatic disc_t saturate16(logic signed [LongWidth-1:0] value);
+    if (value > LongWidth'(32767)) return 16'sd32767;
+    if (value < -LongWidth'(32768)) return -16'sd32768;
+    return DiscWidth'(value);
+  endfunction
 
   // Wipe, position and length helpers of the integration window
   function automatic wiped_t wipe(acc_t value, logic negate);

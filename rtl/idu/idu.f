@@ -2,7 +2,8 @@ rtl/idu/chp_idu_pkg.sv
 rtl/idu/chp_idu_cordic.sv
 rtl/idu/chp_idu_multiply.sv
 rtl/idu/chp_idu_normalize.sv
-rtl/idu/chp_idu_issue.sv
+rtl/idu/chp_idu_operands.sv
+rtl/idu/chp_idu_lock.sv
 rtl/idu/chp_idu_queue.sv
 rtl/idu/chp_idu_nh20.sv
 rtl/idu/chp_idu_pair.sv
