@@ -3,7 +3,7 @@
 BUILDS := chp_l5_top chp_l5_dual_top
 TESTS ?=
 
-.PHONY: all lint elab test jitter mutants formal clean fft_area acq_search
+.PHONY: all lint elab test coverage jitter mutants formal clean fft_area acq_search
 
 all: lint elab test
 
@@ -29,7 +29,11 @@ elab:
 
 test:
 	python3 scripts/check_regs_header.py
-	python3 scripts/run_tests.py $(TESTS)
+	python3 scripts/run_tests.py --coverage $(TESTS)
+
+# Merge the coverage files of the last make test, failing below 90 % or on a cover point never hit
+coverage:
+	python3 scripts/coverage.py
 
 # Loop engine acceptance: realized bandwidth and phase jitter at 36 and 31 dB-Hz
 jitter:

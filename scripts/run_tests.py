@@ -14,6 +14,7 @@ import time
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 BUILD = os.path.join(ROOT, "build", "sim")
 SECONDS_FILE = os.path.join(ROOT, "dv", "test_seconds.txt")
+COVERAGE_DATA = os.path.join(ROOT, "build", "coverage", "data")
 
 VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert",
@@ -23,6 +24,15 @@ VERILATOR_FLAGS = [
 ]
 OPTIMIZED_MAKEFLAGS = "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 QUICK_MAKEFLAGS = "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+
+# Line, branch and cover-property points, counted over the RTL only by the configuration file
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", os.path.join(ROOT, "dv", "coverage", "coverage.vlt")]
+COVER_POINTS = os.path.join(ROOT, "dv", "coverage", "chp_cover_points.sv")
+CORE_FILE = "rtl/top/chp_core.sv"
+
+# A testbench whose listed tests cost more than this in CPU seconds is built without coverage, because
+# instrumented top-level tests run up to twice as long
+COVERAGE_LIMIT = 1000.0
 
 # A testbench whose listed tests together cost less than this share of its build is compiled at
 # -O0, which builds two to four times faster and runs those short tests a few times slower
@@ -116,12 +126,37 @@ def quick_build(key, seconds):
     return build_cost is not None and sum(costs) < QUICK_SHARE * build_cost
 
 
-def build(key, threads, quick=False):
+# True when a file list, or one it includes, names the file
+def lists_file(filelist, target):
+    with open(os.path.join(ROOT, filelist)) as handle:
+        for line in handle:
+            fields = line.split("//", 1)[0].split()
+            if fields[:1] == ["-f"] and len(fields) > 1 and lists_file(fields[1], target):
+                return True
+            if fields == [target]:
+                return True
+    return False
+
+
+def covered_build(key, seconds):
+    costs = [seconds.get(t["name"], DEFAULT_SECONDS) for t in read_tests([])
+             if (t["filelist"], t["top"]) == key]
+    return sum(costs) <= COVERAGE_LIMIT
+
+
+def build(key, threads, quick=False, coverage=False):
     filelist, top = key
     out = os.path.join(BUILD, top)
     makeflags = QUICK_MAKEFLAGS if quick else OPTIMIZED_MAKEFLAGS
-    cmd = ["verilator", *VERILATOR_FLAGS, "-MAKEFLAGS", makeflags, "-j", str(threads),
-           "-f", os.path.join(ROOT, filelist), "--top-module", top, "-Mdir", out, "-o", top]
+    cmd = ["verilator", *VERILATOR_FLAGS, "-MAKEFLAGS", makeflags, "-j", str(threads)]
+
+    # Bind the cover points only where the core is built, because they watch its interfaces
+    if coverage:
+        cmd += COVERAGE_FLAGS
+    cmd += ["-f", os.path.join(ROOT, filelist)]
+    if coverage and lists_file(filelist, CORE_FILE):
+        cmd.append(COVER_POINTS)
+    cmd += ["--top-module", top, "-Mdir", out, "-o", top]
     log = os.path.join(out, "build.log")
     try:
         os.makedirs(out, exist_ok=True)
@@ -131,10 +166,18 @@ def build(key, threads, quick=False):
     return code == 0, log, cpu
 
 
-def run(test, timeout):
+def run(test, timeout, coverage=False):
     binary = os.path.join(BUILD, test["top"], test["top"])
     log = os.path.join(BUILD, test["top"], f"{test['name']}.log")
     cmd = [binary, f"+verilator+seed+{test['seed']}", "+verilator+rand+reset+2", *test["args"]]
+
+    # Give every test its own coverage file, and remove an old one so that a crash leaves none
+    if coverage:
+        data = os.path.join(COVERAGE_DATA, f"{test['name']}.dat")
+        os.makedirs(COVERAGE_DATA, exist_ok=True)
+        if os.path.exists(data):
+            os.remove(data)
+        cmd.append(f"+verilator+coverage+file+{data}")
 
     # Flush the log line by line, so that a test stopped at the time limit still shows how far it got
     if shutil.which("stdbuf"):
@@ -152,8 +195,9 @@ def run(test, timeout):
 class Scheduler:
     """Builds and tests in one pool, the longest chain of work first."""
 
-    def __init__(self, tests, jobs, timeout, known, seconds):
+    def __init__(self, tests, jobs, timeout, known, seconds, coverage=False):
         self.jobs = jobs
+        self.coverage = coverage
         self.timeout = timeout
         self.known = known
         self.seconds = seconds
@@ -191,12 +235,16 @@ class Scheduler:
         return max(1, min(4, self.jobs - self.running - waiting))
 
     def do_build(self, key, threads):
-        ok, log, cpu = build(key, threads, quick_build(key, self.seconds))
+        covered = self.coverage and covered_build(key, self.seconds)
+        ok, log, cpu = build(key, threads, quick_build(key, self.seconds), covered)
         with self.lock:
             self.cpu["build"] += cpu
             write_seconds({"build:" + key[1]: cpu})
-            print(f"  build {key[1]}: {'ok' if ok else 'FAILED, see ' + log} {cpu:.0f}s", flush=True)
+            note = " with coverage" if covered else ""
+            print(f"  build {key[1]}{note}: {'ok' if ok else 'FAILED, see ' + log} {cpu:.0f}s", flush=True)
             if ok:
+                for t in self.tests_of[key]:
+                    t["coverage"] = covered
                 self.ready.extend(self.tests_of[key])
             else:
                 for t in self.tests_of[key]:
@@ -206,7 +254,7 @@ class Scheduler:
     def do_test(self, t):
         # Report a test that could not be started or read as a failure of that test alone
         try:
-            ok, code, log, cpu = run(t, self.timeout)
+            ok, code, log, cpu = run(t, self.timeout, t.get("coverage", False))
         except Exception as error:
             with self.lock:
                 self.failed += 1
@@ -284,6 +332,8 @@ def main():
     parser.add_argument("tests", nargs="*", help="name prefixes to run")
     parser.add_argument("--exact", action="store_true", help="take the names as whole test names")
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    parser.add_argument("--coverage", action="store_true",
+                        help="build with line and cover-property coverage, one data file a test")
     # Stop only a hung test here, because every test has its own cycle watchdog and the longest take
     # about 14 minutes of CPU on a fast machine
     parser.add_argument("--timeout", type=int, default=3600)
@@ -293,7 +343,12 @@ def main():
     if not tests:
         sys.exit("no tests selected")
 
-    scheduler = Scheduler(tests, max(1, options.jobs), options.timeout, read_known_issues(), read_seconds())
+    # Start a whole run with no coverage files of older runs
+    if options.coverage and not options.tests:
+        shutil.rmtree(COVERAGE_DATA, ignore_errors=True)
+
+    scheduler = Scheduler(tests, max(1, options.jobs), options.timeout, read_known_issues(), read_seconds(),
+                          options.coverage)
     scheduler.run()
 
     # Count a test that never reported, for example after a runner fault, as failed
