@@ -1048,3 +1048,139 @@ The last runs at the listed seeds gave the results below. Each test is limited t
    * - Event records offered, written, dropped
      - 96, 49, 47
      - written + dropped = offered
+
+Coverage
+--------
+
+``make test`` builds every testbench with Verilator's coverage and gives each test its own data file
+(``build/coverage/data/<test>.dat``), so the coverage comes from the same runs as the test results.
+A testbench is built with line and cover-point coverage (``--coverage-line --coverage-user``) when
+its listed tests cost at most 1,000 CPU seconds in ``dv/test_seconds.txt``. Above that it counts the
+cover points only (``--coverage-user``), because line points make a sample-path test run up to twice
+as long (see Cost below). Two testbenches are above the limit at present, ``tb_top_small`` and
+``tb_cascade_small``, so their 27 tests add to the cover points but not to the line and branch
+figures. Every RTL file is still compiled into a testbench with line coverage. ``make mutants`` and
+``make jitter`` build without coverage.
+
+``make coverage`` merges the data files with ``verilator_coverage`` and writes the merged data, an
+lcov file (``coverage.info``) and the annotated sources to ``build/coverage/``. It reports for each
+RTL unit (a folder of ``rtl/``) and in total the share of line points and of branch points that were
+hit, as ``verilator_coverage --write-info`` counts them. A line point is a statement block and a
+branch point is one arm of an ``if`` or a conditional operator. Then it prints the number of hits of
+every cover point below. The target is met when lines and branches each reach 90 % in every unit and
+in total, and every cover point is hit at least once. A miss fails ``make coverage`` unless
+``dv/known_issues.txt`` lists it as ``coverage_<unit>`` or ``cover_<point>`` with its figure and
+reason, in which case it is reported and passes. ``make coverage`` also fails when a test left no
+data file, when an RTL file is compiled by no testbench with line points, or when an excluded file
+carries points.
+
+You run it after ``make test``:
+
+.. code-block:: none
+
+   make test coverage
+
+To find the statements that were never reached, open the file of interest in
+``build/coverage/annotated/``, where each unreached point is marked with ``%000000``.
+
+Cost
+~~~~
+
+The cost of the instrumentation was measured on three testbenches, each built alone and running
+three of its tests two at a time on the shared 8-core machine, once without coverage and once with
+it. The figures are CPU seconds of ``scripts/run_tests.py``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Testbench and tests
+     - Without coverage (build, tests)
+     - Lines and cover points (build, tests)
+   * - ``tb_top_small``: ``top_reset_midtraffic``, ``top_corr_open_loop``, ``top_latch_rollover``
+     - 193, 76
+     - 235, 151
+   * - ``tb_top_single``: ``dma_backpressure``, ``dma_error_midburst``, ``dma_reset``
+     - 286, 265
+     - 351, 379
+   * - ``tb_fec``: ``fec_viterbi_random_poly``, ``fec_viterbi_l5``, ``fec_viterbi_slips``
+     - 80, 47
+     - 88, 64
+
+The sample-path tests of ``tb_top_small`` ran twice as long with coverage. Line points alone cost 83 %
+there (139 s), and an earlier form of the cover-point module, which searched every channel in every
+cycle, cost 30 % alone (99 s). The module now searches only when a dump is accepted. Builds took 10 %
+to 23 % longer. Instrumenting every testbench would therefore add far more than a third to the test
+phase, which is why the two most expensive testbenches count cover points only.
+
+Exclusions
+~~~~~~~~~~
+
+Exclusions are kept in one file, ``dv/coverage/coverage.vlt``, which switches coverage off at build
+time. Each line carries its reason.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Files
+     - Reason
+   * - ``dv/``, ``formal/``
+     - Testbench, reference models, SRAM macro models and proof harnesses are not RTL of the block
+   * - ``rtl/*_checker.sv``, ``rtl/common/chp_ram_check_pkg.sv``
+     - Bound checkers contain the assertions and their shadow state. A passing run never takes their
+       failure branches
+   * - ``select_macro`` in ``rtl/common/chp_ram_1p.sv`` and ``rtl/common/chp_ram_2p.sv`` (line
+       ranges)
+     - The RAM wrappers choose their macro tiling in a constant function, which runs only while the
+       design is elaborated. The ranges must follow the function when a wrapper is edited
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points are ``cover property`` statements in ``dv/coverage/chp_cover_points.sv``, which is
+bound into ``chp_core`` of every top-level testbench. They watch the core's interfaces and ports
+only, and each counts the cycles in which its condition holds. ``make coverage`` checks that this
+table and the file name the same points.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Counted when
+   * - ``commit_on_nh20_boundary``
+     - A commit that was armed with ``nh20_hold`` switches its channel, so it lands on an NH20
+       boundary
+   * - ``latch_chip_rollover``
+     - An active channel is latched with a code fraction of 0, so a chip starts on the epoch sample
+   * - ``latch_code_epoch``
+     - As above with chip index 0, so the code epoch falls on the epoch sample
+   * - ``two_channels_one_code``
+     - A master channel's dump is accepted while another running master uses the same XBI initial
+       state (two channels on one PRN)
+   * - ``blanking_during_capture``
+     - A decimated sample is blanked while the snapshot memory captures
+   * - ``abort_with_dump_waiting``
+     - An abort is sent to a channel whose dump is offered on ``dumps`` and not yet taken
+   * - ``every_channel_dumps_on_one_sample``
+     - Every channel of the build has a dump accepted with one sample time, one after the other
+   * - ``dump_backpressure``
+     - A dump is offered on ``dumps`` without ``ready``
+   * - ``record_refused_by_dma``
+     - The DMA drops a record of any source
+   * - ``memory_write_error``
+     - The AXI4 master accepts a write response with SLVERR
+   * - ``start_refused``
+     - The correlator refuses an arm
+   * - ``retask_armed``
+     - A retask is armed
+   * - ``pair_armed``
+     - An arm carries the pair flag (dual build)
+   * - ``abort_done_seen``
+     - The correlator reports an abort done
+   * - ``snapshot_refused_seen``
+     - The snapshot memory refuses its port
+   * - ``register_write_read_one_address``
+     - ``AWVALID`` and ``ARVALID`` are high in one cycle with one address
+   * - ``reset_during_dump``
+     - Reset is asserted in the cycle after a dump was offered
+   * - ``reset_during_memory_write``
+     - Reset is asserted in the cycle after ``WVALID`` was high

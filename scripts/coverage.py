@@ -43,16 +43,29 @@ def listed_files(filelist, seen=None):
     return seen
 
 
-def excluded_patterns():
+# Whole files and line ranges that the configuration file excludes
+def exclusions():
     patterns = []
+    ranges = []
     with open(CONFIG) as handle:
         for line in handle:
-            match = re.match(r'\s*coverage_off\s+-file\s+"([^"]+)"\s*$', line)
-            if match:
+            match = re.match(r'\s*coverage_off\s+-file\s+"([^"]+)"(?:\s+-lines\s+(\d+)-(\d+))?\s*$', line)
+            if match and match.group(2):
+                ranges.append((match.group(1), int(match.group(2)), int(match.group(3))))
+            elif match:
                 patterns.append(match.group(1))
             elif line.strip().startswith("coverage_off"):
                 fail(f"cannot read the exclusion line '{line.strip()}' in {relative(CONFIG)}")
-    return patterns
+    return patterns, ranges
+
+
+# Drop the points of excluded line ranges, which older builds may still carry
+def drop_ranges(files, ranges):
+    for path, value in files.items():
+        for pattern, first, last in ranges:
+            if fnmatch.fnmatch(path, pattern):
+                value["lines"] = {n: c for n, c in value["lines"].items() if not first <= n <= last}
+                value["branches"] = {k: c for k, c in value["branches"].items() if not first <= k[0] <= last}
 
 
 def run(cmd, log):
@@ -111,7 +124,7 @@ def planned_points():
     written = re.findall(r"^\s*(\w+)\s*:\s*cover\s+property", source, re.M)
     with open(PLAN) as handle:
         plan = handle.read()
-    section = re.search(r"^Cover points\n-+\n(.*?)(?=^\S[^\n]*\n[-=~]+\n|\Z)", plan, re.M | re.S)
+    section = re.search(r"^Cover points\n[-~]+\n(.*?)(?=^\S[^\n]*\n[-=~]+\n|\Z)", plan, re.M | re.S)
     if not section:
         fail(f"{relative(PLAN)} has no Cover points section")
     named = re.findall(r"^\s+\* - ``(\w+)``", section.group(1), re.M)
@@ -130,13 +143,14 @@ def main():
     tests = run_tests.read_tests([])
     points = planned_points()
 
-    # Require a data file from every test of an instrumented testbench
+    # Require a data file from every test
     seconds = run_tests.read_seconds()
-    plain = sorted({t["top"] for t in tests if not run_tests.covered_build((t["filelist"], t["top"]), seconds)})
-    for top in plain:
+    points_only = sorted({t["top"] for t in tests
+                          if run_tests.coverage_kind((t["filelist"], t["top"]), seconds) == "points"})
+    for top in points_only:
         count = sum(1 for t in tests if t["top"] == top)
-        print(f"coverage: {top} is built without coverage, so its {count} tests are not counted", flush=True)
-    tests = [t for t in tests if t["top"] not in plain]
+        print(f"coverage: {top} counts cover points only, so lines and branches exclude its {count} tests",
+              flush=True)
     missing = [t["name"] for t in tests if not os.path.exists(os.path.join(DATA, t["name"] + ".dat"))]
     listed_missing = [name for name in missing if name in known]
     missing = [name for name in missing if name not in known]
@@ -157,16 +171,18 @@ def main():
         os.path.join(OUT, "annotate.log"))
     files = {path: value for path, value in read_info(info).items() if path.startswith("rtl" + os.sep)}
 
-    # Every RTL file must be compiled by some test, unless the configuration file excludes it
-    patterns = excluded_patterns()
+    # Every RTL file must be compiled by a testbench with line points, unless the configuration file
+    # excludes it
+    patterns, ranges = exclusions()
+    drop_ranges(files, ranges)
     compiled = set()
-    for filelist in {t["filelist"] for t in tests}:
+    for filelist in {t["filelist"] for t in tests if t["top"] not in points_only}:
         compiled |= listed_files(filelist)
     sources = sorted(relative(p) for p in glob.glob(os.path.join(ROOT, "rtl", "**", "*.sv"), recursive=True))
     unbuilt = [p for p in sources if p not in compiled
                and not any(fnmatch.fnmatch(p, pattern) for pattern in patterns)]
     if unbuilt:
-        fail(f"RTL files that no test builds: {', '.join(unbuilt)}")
+        fail(f"RTL files that no testbench with line points builds: {', '.join(unbuilt)}")
     counted = [p for p in files if any(fnmatch.fnmatch(p, pattern) for pattern in patterns)]
     if counted:
         fail(f"excluded files carry points, rebuild with {relative(CONFIG)}: {', '.join(counted)}")

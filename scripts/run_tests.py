@@ -25,13 +25,16 @@ VERILATOR_FLAGS = [
 OPTIMIZED_MAKEFLAGS = "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 QUICK_MAKEFLAGS = "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
-# Line, branch and cover-property points, counted over the RTL only by the configuration file
-COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", os.path.join(ROOT, "dv", "coverage", "coverage.vlt")]
+# Line and branch points, counted over the RTL only by the configuration file, and cover properties
+COVERAGE_FLAGS = {
+    "lines": ["--coverage-line", "--coverage-user", os.path.join(ROOT, "dv", "coverage", "coverage.vlt")],
+    "points": ["--coverage-user"],
+}
 COVER_POINTS = os.path.join(ROOT, "dv", "coverage", "chp_cover_points.sv")
 CORE_FILE = "rtl/top/chp_core.sv"
 
-# A testbench whose listed tests cost more than this in CPU seconds is built without coverage, because
-# instrumented top-level tests run up to twice as long
+# A testbench whose listed tests cost more than this in CPU seconds counts cover points only, because
+# line points make a top-level test run up to twice as long
 COVERAGE_LIMIT = 1000.0
 
 # A testbench whose listed tests together cost less than this share of its build is compiled at
@@ -138,13 +141,14 @@ def lists_file(filelist, target):
     return False
 
 
-def covered_build(key, seconds):
+# Coverage kind of a testbench: "lines" (line, branch and cover points) or "points" (cover points)
+def coverage_kind(key, seconds):
     costs = [seconds.get(t["name"], DEFAULT_SECONDS) for t in read_tests([])
              if (t["filelist"], t["top"]) == key]
-    return sum(costs) <= COVERAGE_LIMIT
+    return "lines" if sum(costs) <= COVERAGE_LIMIT else "points"
 
 
-def build(key, threads, quick=False, coverage=False):
+def build(key, threads, quick=False, coverage=None):
     filelist, top = key
     out = os.path.join(BUILD, top)
     makeflags = QUICK_MAKEFLAGS if quick else OPTIMIZED_MAKEFLAGS
@@ -152,7 +156,7 @@ def build(key, threads, quick=False, coverage=False):
 
     # Bind the cover points only where the core is built, because they watch its interfaces
     if coverage:
-        cmd += COVERAGE_FLAGS
+        cmd += COVERAGE_FLAGS[coverage]
     cmd += ["-f", os.path.join(ROOT, filelist)]
     if coverage and lists_file(filelist, CORE_FILE):
         cmd.append(COVER_POINTS)
@@ -235,16 +239,16 @@ class Scheduler:
         return max(1, min(4, self.jobs - self.running - waiting))
 
     def do_build(self, key, threads):
-        covered = self.coverage and covered_build(key, self.seconds)
+        covered = coverage_kind(key, self.seconds) if self.coverage else None
         ok, log, cpu = build(key, threads, quick_build(key, self.seconds), covered)
         with self.lock:
             self.cpu["build"] += cpu
             write_seconds({"build:" + key[1]: cpu})
-            note = " with coverage" if covered else ""
+            note = {"lines": " with coverage", "points": " with cover points only"}.get(covered, "")
             print(f"  build {key[1]}{note}: {'ok' if ok else 'FAILED, see ' + log} {cpu:.0f}s", flush=True)
             if ok:
                 for t in self.tests_of[key]:
-                    t["coverage"] = covered
+                    t["coverage"] = bool(covered)
                 self.ready.extend(self.tests_of[key])
             else:
                 for t in self.tests_of[key]:
