@@ -156,10 +156,13 @@ def main():
     missing = [name for name in missing if name not in known]
     for name in listed_missing:
         print(f"coverage: no data from {name}, listed as a known issue", flush=True)
+    # Report a partial run in full, but fail it at the end
     if missing:
-        fail(f"no coverage data from {len(missing)} tests ({', '.join(missing[:8])}"
-             f"{', ...' if len(missing) > 8 else ''}), run make test first")
+        print(f"coverage: no data from {len(missing)} tests ({', '.join(missing[:8])}"
+              f"{', ...' if len(missing) > 8 else ''}), so the figures below are partial", flush=True)
     data = sorted(glob.glob(os.path.join(DATA, "*.dat")))
+    if not data:
+        fail("no coverage data, run make test first")
     print(f"coverage: merging {len(data)} data files", flush=True)
 
     # Merge, then write the lcov summary and the annotated sources
@@ -240,8 +243,10 @@ def main():
     print(f"coverage: {len(files)} RTL files measured, annotated sources in {relative(OUT)}/annotated")
     if listed:
         print(f"coverage: {listed} misses listed in dv/known_issues.txt")
+    if missing:
+        print(f"coverage: {len(missing)} tests left no data file")
     print(f"coverage: {unmet} unmet")
-    return 1 if unmet else 0
+    return 1 if unmet or missing else 0
 
 
 if __name__ == "__main__":
