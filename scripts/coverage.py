@@ -201,8 +201,19 @@ def main():
         totals[3] += len(value["branches"])
     units["total"] = [sum(u[i] for u in units.values()) for i in range(4)]
 
+    # Name the units whose compiled modules carry no points, such as the tops, which only connect
+    pointless = set()
+    for path in sources:
+        if any(fnmatch.fnmatch(path, pattern) for pattern in patterns):
+            continue
+        with open(os.path.join(ROOT, path)) as handle:
+            if re.search(r"^\s*module\s", handle.read(), re.M) and path.split(os.sep)[1] not in units:
+                pointless.add(path.split(os.sep)[1])
+
     unmet = listed = 0
-    report = [f"{'unit':10} {'lines':>17} {'branches':>17}"]
+    report = [f"{'unit':10} {'lines':>20} {'branches':>20}"]
+    for unit in sorted(pointless):
+        report.append(f"{unit:10} {'no points':>20} {'no points':>20}  (no statement blocks)")
     for unit in sorted(units, key=lambda u: (u == "total", u)):
         lines_hit, lines, branches_hit, branches = units[unit]
         line_share, branch_share = share(lines_hit, lines), share(branches_hit, branches)
