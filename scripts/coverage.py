@@ -245,6 +245,8 @@ def main():
             else:
                 row += "  NEVER HIT"
                 unmet += 1
+        elif name in known:
+            row += "  (listed as a known issue, now hit)"
         report.append(row)
 
     summary = os.path.join(OUT, "summary.txt")
