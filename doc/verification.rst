@@ -1157,7 +1157,8 @@ table and the file name the same points.
      - A master channel's dump is accepted while another running master uses the same XBI initial
        state (two channels on one PRN)
    * - ``blanking_during_capture``
-     - A decimated sample is blanked while the snapshot memory captures
+     - A decimated sample is blanked while the snapshot memory captures for the acquisition engine
+       (``capturing`` on the engine port)
    * - ``abort_with_dump_waiting``
      - An abort is sent to a channel whose dump is offered on ``dumps`` and not yet taken
    * - ``every_channel_dumps_on_one_sample``
@@ -1184,3 +1185,107 @@ table and the file name the same points.
      - Reset is asserted in the cycle after a dump was offered
    * - ``reset_during_memory_write``
      - Reset is asserted in the cycle after ``WVALID`` was high
+
+Results
+~~~~~~~
+
+The figures below come from one ``make coverage`` over the data of 149 of the 181 tests. The suite
+was run with coverage once, in parts, on the shared machine, and the run was cut short before the
+tests of ``tb_top_small`` and ``tb_cascade_small`` (cover points only) and five longer tests with line
+points (``acq_full_size``, ``cascade_load48``, ``top_dual_pair_commit``, ``top_dual_pair_retask`` and
+``track_dual_closed_loop``) had run, so ``make coverage`` failed on their missing data files. Every
+unit reached 90 % of its lines and branches without them. The nine cover points that were never hit
+are listed in ``dv/known_issues.txt`` with their reasons. Six of them are aimed at by tests of
+``tb_top_small``. Two (``blanking_during_capture`` and ``snapshot_refused_seen``) are reached by no
+top-level test, and no test is known to reach ``reset_during_memory_write``.
+
+.. list-table:: Lines and branches hit (``make coverage``)
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+   * - ``top``
+     - no points
+     - no points
+   * - ``acq``
+     - 1231/1272 (96.8 %)
+     - 1413/1466 (96.4 %)
+   * - ``common``
+     - 65/65 (100.0 %)
+     - 84/84 (100.0 %)
+   * - ``corr``
+     - 685/685 (100.0 %)
+     - 834/839 (99.4 %)
+   * - ``dma``
+     - 412/424 (97.2 %)
+     - 508/525 (96.8 %)
+   * - ``fe``
+     - 286/290 (98.6 %)
+     - 336/345 (97.4 %)
+   * - ``fec``
+     - 451/452 (99.8 %)
+     - 556/559 (99.5 %)
+   * - ``idu``
+     - 1217/1224 (99.4 %)
+     - 1371/1401 (97.9 %)
+   * - ``loop``
+     - 1395/1455 (95.9 %)
+     - 1559/1626 (95.9 %)
+   * - ``regs``
+     - 583/599 (97.3 %)
+     - 738/757 (97.5 %)
+   * - ``seq``
+     - 798/809 (98.6 %)
+     - 923/937 (98.5 %)
+   * - ``snapshot``
+     - 218/223 (97.8 %)
+     - 260/269 (96.7 %)
+   * - ``timebase``
+     - 231/231 (100.0 %)
+     - 271/271 (100.0 %)
+   * - Total
+     - 7572/7729 (98.0 %)
+     - 8853/9079 (97.5 %)
+
+.. list-table:: Cover points hit (``make coverage``)
+   :header-rows: 1
+
+   * - Cover point
+     - Hits
+   * - ``commit_on_nh20_boundary``
+     - 1
+   * - ``latch_chip_rollover``
+     - 0
+   * - ``latch_code_epoch``
+     - 0
+   * - ``two_channels_one_code``
+     - 2,131
+   * - ``blanking_during_capture``
+     - 0
+   * - ``abort_with_dump_waiting``
+     - 0
+   * - ``every_channel_dumps_on_one_sample``
+     - 1
+   * - ``dump_backpressure``
+     - 63,363
+   * - ``record_refused_by_dma``
+     - 292
+   * - ``memory_write_error``
+     - 2
+   * - ``start_refused``
+     - 0
+   * - ``retask_armed``
+     - 3
+   * - ``pair_armed``
+     - 8
+   * - ``abort_done_seen``
+     - 6
+   * - ``snapshot_refused_seen``
+     - 0
+   * - ``register_write_read_one_address``
+     - 0
+   * - ``reset_during_dump``
+     - 0
+   * - ``reset_during_memory_write``
+     - 0

@@ -51,7 +51,7 @@ issues).
 The test command, which CI runs through `.ci/run`, is:
 
 ```
-make lint elab test mutants
+make lint elab test coverage mutants
 ```
 
 `make lint` runs Verilator `-Wall` and slang on both builds, `make elab` reads both builds into Yosys and
@@ -60,6 +60,16 @@ runs every self-checking test listed in `dv/*/tests.txt` with assertions on and 
 `make mutants` applies each deliberate fault of `dv/mutants.tsv` to a copy of the tree under
 `build/mutants/` and runs the test named for it, which must fail. `make jitter` prints the loop
 engine's acceptance figures.
+
+`make test` also collects coverage from the same runs, one data file a test in `build/coverage/data/`,
+and `make coverage` merges it with `verilator_coverage`. It reports the share of line and branch
+points hit over `rtl/`, per unit and in total, against the target of 90 %, and the hits of each cover
+point of the test plan (`doc/verification.rst`, Coverage). A miss fails it unless `dv/known_issues.txt`
+lists it as `coverage_<unit>` or `cover_<point>`. A testbench whose listed tests cost more than
+1,000 CPU seconds counts cover points only, because line points make a sample-path test run about
+twice as long (`tb_top_small` and `tb_cascade_small` at present). The exclusions are in
+`dv/coverage/coverage.vlt`, each with its reason. `make mutants` and `make jitter` build without
+coverage.
 
 `scripts/run_tests.py` runs the builds and the tests in one pool of `--jobs` workers (one per core by
 default) and always starts the ready item with the longest chain of work behind it, so that the longest
@@ -71,12 +81,19 @@ build in `dv/test_seconds.txt` (the register-file, sequencer, IDU and FFT unit t
 example) is compiled at `-O0` throughout, which builds it two to four times faster. When ccache is
 installed, every build goes through it with the cache in `build/ccache`, and `make mutants`, which
 runs one row per core, then recompiles only the parts of a unit testbench that its one changed line
-touches. Pass `--exact` to select tests by their whole name instead of a prefix.
+touches, once a build of that testbench without coverage is in the cache. The builds of `make test`
+carry coverage and so no longer fill the cache for `make mutants`. Pass `--exact` to select tests by their whole name instead of a prefix.
 
-The CI run (`make lint elab test mutants`) is meant to finish in half an hour, and it does not yet.
-The CPU seconds below were measured on a shared 8-core machine, and with the `-O0` builds they add up
-to about 14,200. On two such cores that is about 118 minutes, close to the 120-minute limit of a CI
-run. No run of `.ci/run` on a 2-core machine has checked it.
+The CI run (`make lint elab test coverage mutants`) is meant to finish in half an hour, and it does
+not yet. The CPU seconds below were measured on a shared 8-core machine, and without coverage they add
+up to about 14,200. On two such cores that is about 118 minutes, close to the 120-minute limit of a CI
+run. Coverage adds to it. In the one run with coverage (149 tests of the testbenches with line
+points), the top-level tests took 60 % and the unit tests 70 % more CPU time than in
+`dv/test_seconds.txt`, and the first 18 builds took 11 % longer. Scaled to the 3,420 CPU seconds of all
+tests with line points, that is about 2,200 more for the tests and 500 for the builds, which takes the
+estimate on two cores to about 140 minutes, over the limit. The cover points alone in `tb_top_small`
+and `tb_cascade_small` were not measured in their final form. No run of `.ci/run` on a 2-core machine
+has checked it.
 
 | Phase | CPU seconds | Measured with |
 | --- | --- | --- |
@@ -85,6 +102,8 @@ run. No run of `.ci/run` on a 2-core machine has checked it.
 | 33 testbench builds | 4,540 at `-O1` with a few cache hits; the fourteen testbenches now built at `-O0` took 1,730 of it, and 615 at `-O0` | `make test` |
 | 181 tests | 7,027 | `make test` |
 | 40 mutant rows | 3,384 (18 minutes at four rows at a time on a fresh clone, with an empty compiler cache) | `make mutants` |
+| Coverage instrumentation | about 2,700 more (estimate above) | `make test` |
+| Coverage merge and report | 11 for 149 data files | `make coverage` |
 
 ## Measured results
 
@@ -114,6 +133,8 @@ Each figure names the make target that measured it. Targets are the requirements
 | Viterbi steps per second, traceback depth 64 (48 channels at 50 bps need 2,400) | 2,400 | 478,596 (171 cycles a step) | `make test` (`fec_throughput48`) |
 | Correlator invariants at one slice (`chp_corr`, four channels) | proved | two proved unbounded, one undecided | `make formal` |
 | Mutants, one-line faults drawn across the units | every one killed, at most two waived | 40 rows: 37 killed, 2 waived as equivalent (rows 25 and 43) and 1 equivalent beyond the two waivers, listed as a known issue (row 49), in a full run on a fresh clone of this tree | `make mutants` |
+| RTL line and branch points hit, over `rtl/` (149 of 181 tests; see the test section) | 90 % in every unit and in total | 98.0 % of lines and 97.5 % of branches in total, every unit at 95.9 % or more | `make coverage` |
+| Cover points of the test plan (`doc/verification.rst`) hit | every one of 18 | 9 of 18, the other 9 listed as known issues | `make coverage` |
 | Standard cells of the FFT alone (`chp_acq_fft`), 32,768 points | 25,000 (its share of 60,000 for `chp_acq`) | 85,949 | `make fft_area` |
 | Yosys time of the full-size synthesis (`chp_l5_top`, 12 slices) | 1 h | 49 min 34 s on four cores of a loaded machine | `make synth` |
 | Units within their standard-cell budgets at full size | every unit | 5 of 11; 1,432,205 standard cells in all, before this release's area changes (`doc/physical.rst`) | `make synth` |
@@ -129,8 +150,15 @@ run; the pass count gives 1,231 × 32,768 cycles plus about 300, 492.9 ms) and l
 
 ## Known issues
 
-No test is listed in `dv/known_issues.txt`. It lists one mutant row, which is reported by
-`make mutants` without failing it:
+No test is listed in `dv/known_issues.txt`. It lists nine cover points that no run has hit, which
+`make coverage` reports without failing, and one mutant row, which is reported by `make mutants`
+without failing it:
+
+- The coverage figures come from one run of 149 of the 181 tests. The tests of `tb_top_small` and
+  `tb_cascade_small` and five longer tests did not run with coverage, so `make coverage` failed on
+  their missing data files. Of the nine cover points never hit, six are aimed at by tests of
+  `tb_top_small`, `blanking_during_capture` and `snapshot_refused_seen` are reached by no top-level
+  test, and no test is known to reach `reset_during_memory_write`.
 
 - Row 49 (`chp_idu_wipe.sv`, a cast to 28 bits instead of 30) survives `idu_random`. The prompt sum
   is already 28 bits wide and signed, so the assignment's sign extension gives the same value, and
@@ -148,6 +176,14 @@ Features not complete:
 Known weaknesses:
 
 - The CI run does not finish in the half hour the requirements aim at (see the test section).
+  Coverage makes it longer, and the builds of `make test` no longer warm the compiler cache for
+  `make mutants`, whose cost on a warm cache was not measured again.
+- Which testbenches count line points follows their costs in `dv/test_seconds.txt`. Costs copied
+  there from a run with coverage are higher, and `tb_top_dual` (726 s now) would then pass the
+  1,000-second limit and count cover points only.
+- The line ranges that exclude the RAM wrappers' `select_macro` functions in
+  `dv/coverage/coverage.vlt` are not checked against the function, so an edit of a wrapper can move
+  them.
 - `rtl/dma/chp_dma.sv` (886 lines) and `rtl/corr/chp_corr_slice.sv` (about 670 lines) are still past
   the house limit of about 600 lines of logic. The register file was split.
 - The DMA unit testbench no longer checks `DMA_ABORT_DROPS` against zero after a soft reset when
@@ -228,4 +264,4 @@ Known weaknesses:
 - The code table in `dv/tests/cases` holds PRN 1 to 10 only.
 - `make formal` fails: "dumps stay in order and each is consumed before the next" ends undecided (pdr
   time-out at frame 156), so it is checked only by the concurrent assertions in simulation. It was
-  not re-run after the slice changes. `make formal` and a coverage target are not part of CI yet.
+  not re-run after the slice changes. `make formal` is not part of CI yet.
