@@ -1112,6 +1112,11 @@ cycle, cost 30 % alone (99 s). The module now searches only when a dump is accep
 to 23 % longer. Instrumenting every testbench would therefore add far more than a third to the test
 phase, which is why the two most expensive testbenches count cover points only.
 
+In the one run of the suite with coverage, the 149 tests with line points took 60 % (top level) and
+70 % (unit testbenches) more CPU time than their figures in ``dv/test_seconds.txt``. The testbenches
+compiled at ``-O0`` slowed most, ``tb_corr_dual`` from 17 to 192 s and ``tb_chp_fe`` from 7 to 71 s,
+but their tests are still short beside the build time that ``-O0`` saves.
+
 Exclusions
 ~~~~~~~~~~
 
