@@ -1194,15 +1194,16 @@ table and the file name the same points.
 Results
 ~~~~~~~
 
-The figures below come from one ``make coverage`` over the data of 149 of the 181 tests. The suite
-was run with coverage once, in parts, on the shared machine, and the run was cut short before the
-tests of ``tb_top_small`` and ``tb_cascade_small`` (cover points only) and five longer tests with line
-points (``acq_full_size``, ``cascade_load48``, ``top_dual_pair_commit``, ``top_dual_pair_retask`` and
-``track_dual_closed_loop``) had run, so ``make coverage`` failed on their missing data files. Every
-unit reached 90 % of its lines and branches without them. The nine cover points that were never hit
-are listed in ``dv/known_issues.txt`` with their reasons. Six of them are aimed at by tests of
-``tb_top_small``. Two (``blanking_during_capture`` and ``snapshot_refused_seen``) are reached by no
-top-level test, and no test is known to reach ``reset_during_memory_write``.
+The figures below come from one ``make coverage`` over the data of 156 of the 181 tests. The suite
+was run with coverage once, in parts, on the shared machine, and the run was cut short before 25
+tests had run: 22 of ``tb_top_small`` and ``tb_cascade_small`` (cover points only) and three longer
+tests with line points (``acq_full_size``, ``cascade_load48`` and ``track_dual_closed_loop``), so
+``make coverage`` failed on their missing data files. Every unit reached 90 % of its lines and branches without them. The five cover
+points that were never hit are listed in ``dv/known_issues.txt`` with their reasons.
+``abort_with_dump_waiting`` and ``reset_during_dump`` were not reached by the tests aimed at them
+(``top_abort_queued`` and ``top_reset_midtraffic``, which ran), ``blanking_during_capture`` and
+``snapshot_refused_seen`` are reached by no top-level test, and no test is known to reach
+``reset_during_memory_write``.
 
 .. list-table:: Lines and branches hit (``make coverage``)
    :header-rows: 1
@@ -1261,35 +1262,35 @@ top-level test, and no test is known to reach ``reset_during_memory_write``.
    * - ``commit_on_nh20_boundary``
      - 1
    * - ``latch_chip_rollover``
-     - 0
+     - 8
    * - ``latch_code_epoch``
-     - 0
+     - 8
    * - ``two_channels_one_code``
-     - 2,131
+     - 2,184
    * - ``blanking_during_capture``
      - 0
    * - ``abort_with_dump_waiting``
      - 0
    * - ``every_channel_dumps_on_one_sample``
-     - 1
+     - 2
    * - ``dump_backpressure``
-     - 63,363
+     - 64,833
    * - ``record_refused_by_dma``
      - 292
    * - ``memory_write_error``
      - 2
    * - ``start_refused``
-     - 0
+     - 1
    * - ``retask_armed``
-     - 3
+     - 4
    * - ``pair_armed``
-     - 8
+     - 11
    * - ``abort_done_seen``
-     - 6
+     - 11
    * - ``snapshot_refused_seen``
      - 0
    * - ``register_write_read_one_address``
-     - 0
+     - 8
    * - ``reset_during_dump``
      - 0
    * - ``reset_during_memory_write``

@@ -88,11 +88,11 @@ The CI run (`make lint elab test coverage mutants`) is meant to finish in half a
 not yet. The CPU seconds below were measured on a shared 8-core machine, and without coverage they add
 up to about 14,200. On two such cores that is about 118 minutes, close to the 120-minute limit of a CI
 run. Coverage adds to it. In the one run with coverage (149 tests of the testbenches with line
-points), the top-level tests took 60 % and the unit tests 70 % more CPU time than in
+points; the cover points alone cost about 10 % on five tests of `tb_top_small`), the top-level tests took 60 % and the unit tests 70 % more CPU time than in
 `dv/test_seconds.txt`, and the first 18 builds took 11 % longer. Scaled to the 3,420 CPU seconds of all
 tests with line points, that is about 2,200 more for the tests and 500 for the builds, which takes the
-estimate on two cores to about 140 minutes, over the limit. The cover points alone in `tb_top_small`
-and `tb_cascade_small` were not measured in their final form. No run of `.ci/run` on a 2-core machine
+estimate on two cores to about 140 minutes, over the limit, and the cover points of `tb_top_small`
+and `tb_cascade_small` add about 360 more. No run of `.ci/run` on a 2-core machine
 has checked it.
 
 | Phase | CPU seconds | Measured with |
@@ -133,8 +133,8 @@ Each figure names the make target that measured it. Targets are the requirements
 | Viterbi steps per second, traceback depth 64 (48 channels at 50 bps need 2,400) | 2,400 | 478,596 (171 cycles a step) | `make test` (`fec_throughput48`) |
 | Correlator invariants at one slice (`chp_corr`, four channels) | proved | two proved unbounded, one undecided | `make formal` |
 | Mutants, one-line faults drawn across the units | every one killed, at most two waived | 40 rows: 37 killed, 2 waived as equivalent (rows 25 and 43) and 1 equivalent beyond the two waivers, listed as a known issue (row 49), in a full run on a fresh clone of this tree | `make mutants` |
-| RTL line and branch points hit, over `rtl/` (149 of 181 tests; see the test section) | 90 % in every unit and in total | 98.0 % of lines and 97.5 % of branches in total, every unit at 95.9 % or more | `make coverage` |
-| Cover points of the test plan (`doc/verification.rst`) hit | every one of 18 | 9 of 18, the other 9 listed as known issues | `make coverage` |
+| RTL line and branch points hit, over `rtl/` (156 of 181 tests; see Known issues) | 90 % in every unit and in total | 98.0 % of lines and 97.5 % of branches in total, every unit at 95.9 % or more | `make coverage` |
+| Cover points of the test plan (`doc/verification.rst`) hit | every one of 18 | 13 of 18, the other 5 listed as known issues | `make coverage` |
 | Standard cells of the FFT alone (`chp_acq_fft`), 32,768 points | 25,000 (its share of 60,000 for `chp_acq`) | 85,949 | `make fft_area` |
 | Yosys time of the full-size synthesis (`chp_l5_top`, 12 slices) | 1 h | 49 min 34 s on four cores of a loaded machine | `make synth` |
 | Units within their standard-cell budgets at full size | every unit | 5 of 11; 1,432,205 standard cells in all, before this release's area changes (`doc/physical.rst`) | `make synth` |
@@ -150,15 +150,15 @@ run; the pass count gives 1,231 × 32,768 cycles plus about 300, 492.9 ms) and l
 
 ## Known issues
 
-No test is listed in `dv/known_issues.txt`. It lists nine cover points that no run has hit, which
+No test is listed in `dv/known_issues.txt`. It lists five cover points that no run has hit, which
 `make coverage` reports without failing, and one mutant row, which is reported by `make mutants`
 without failing it:
 
-- The coverage figures come from one run of 149 of the 181 tests. The tests of `tb_top_small` and
-  `tb_cascade_small` and five longer tests did not run with coverage, so `make coverage` failed on
-  their missing data files. Of the nine cover points never hit, six are aimed at by tests of
-  `tb_top_small`, `blanking_during_capture` and `snapshot_refused_seen` are reached by no top-level
-  test, and no test is known to reach `reset_during_memory_write`.
+- The coverage figures come from one run of 156 of the 181 tests. 22 tests of `tb_top_small` and
+  `tb_cascade_small` and three longer tests did not run with coverage, so `make coverage` failed on
+  their missing data files. `abort_with_dump_waiting` and `reset_during_dump` were not reached by
+  `top_abort_queued` and `top_reset_midtraffic`, `blanking_during_capture` and `snapshot_refused_seen`
+  are reached by no top-level test, and no test is known to reach `reset_during_memory_write`.
 
 - Row 49 (`chp_idu_wipe.sv`, a cast to 28 bits instead of 30) survives `idu_random`. The prompt sum
   is already 28 bits wide and signed, so the assignment's sign extension gives the same value, and
