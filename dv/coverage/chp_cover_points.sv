@@ -10,29 +10,29 @@ module chp_cover_points
     input logic rst,
 
     // Core interfaces
-    input logic                         dump_valid,
-    input logic                         dump_ready,
-    input dump_t                        dump,
-    input logic                         latch_valid,
-    input logic                         latch_ready,
-    input latch_t                       latch,
-    input logic                         cfg_valid,
-    input logic                         cfg_ready,
-    input cfg_access_t                  cfg_access,
-    input logic                         arm_valid,
-    input arm_t                         arm,
-    input logic                         refuse_valid,
-    input logic                         switch_valid,
-    input switch_t                      switch_event,
-    input logic                         abort_valid,
-    input channel_t                     abort_channel,
-    input logic                         abort_done_valid,
-    input switch_t                      abort_done,
-    input logic                         decimated_valid,
-    input logic     [  NumAntennas-1:0] decimated_blank,
-    input logic                         snapshot_capturing,
-    input logic                         snapshot_refused,
-    input logic     [              6:0] record_dropped,
+    input logic                          dump_valid,
+    input logic                          dump_ready,
+    input dump_t                         dump,
+    input logic                          latch_valid,
+    input logic                          latch_ready,
+    input latch_t                        latch,
+    input logic                          cfg_valid,
+    input logic                          cfg_ready,
+    input cfg_access_t                   cfg_access,
+    input logic                          arm_valid,
+    input arm_t                          arm,
+    input logic                          refuse_valid,
+    input logic                          switch_valid,
+    input switch_t                       switch_event,
+    input logic                          abort_valid,
+    input channel_t                      abort_channel,
+    input logic                          abort_done_valid,
+    input switch_t                       abort_done,
+    input logic                          decimated_valid,
+    input logic        [NumAntennas-1:0] decimated_blank,
+    input logic                          snapshot_capturing,
+    input logic                          snapshot_refused,
+    input logic        [            6:0] record_dropped,
 
     // Top ports
     input logic                     s_axil_awvalid,
@@ -103,7 +103,7 @@ module chp_cover_points
     if (rst) begin
       bunch_count <= 0;
     end else if (dump_valid && dump_ready) begin
-      bunch_time <= dump.sample_time;
+      bunch_time  <= dump.sample_time;
       bunch_count <= (bunch_count != 0 && dump.sample_time == bunch_time) ? bunch_count + 1 : 1;
     end
   end
@@ -119,7 +119,8 @@ module chp_cover_points
   latch_code_epoch :
   cover property (@(posedge clk) disable iff (rst)
     latch_valid && latch_ready && latch.active && latch.code_fraction == '0 && latch.chip_index == '0);
-  two_channels_one_code : cover property (@(posedge clk) disable iff (rst) shared_code);
+  two_channels_one_code :
+  cover property (@(posedge clk) disable iff (rst) shared_code);
   blanking_during_capture :
   cover property (@(posedge clk) disable iff (rst)
     snapshot_capturing && decimated_valid && |decimated_blank);
@@ -130,25 +131,34 @@ module chp_cover_points
   // Load and backpressure
   every_channel_dumps_on_one_sample :
   cover property (@(posedge clk) disable iff (rst) dump_valid && dump_ready && bunch_full);
-  dump_backpressure : cover property (@(posedge clk) disable iff (rst) dump_valid && !dump_ready);
-  record_refused_by_dma : cover property (@(posedge clk) disable iff (rst) |record_dropped);
+  dump_backpressure :
+  cover property (@(posedge clk) disable iff (rst) dump_valid && !dump_ready);
+  record_refused_by_dma :
+  cover property (@(posedge clk) disable iff (rst) |record_dropped);
   memory_write_error :
   cover property (@(posedge clk) disable iff (rst)
     m_axi_bvalid && m_axi_bready && m_axi_bresp == RespSlverr);
 
   // Commands
-  start_refused : cover property (@(posedge clk) disable iff (rst) refuse_valid);
-  retask_armed : cover property (@(posedge clk) disable iff (rst) arm_valid && arm.kind == ArmRetask);
-  pair_armed : cover property (@(posedge clk) disable iff (rst) arm_valid && arm.pair);
-  abort_done_seen : cover property (@(posedge clk) disable iff (rst) abort_done_valid);
-  snapshot_refused_seen : cover property (@(posedge clk) disable iff (rst) snapshot_refused);
+  start_refused :
+  cover property (@(posedge clk) disable iff (rst) refuse_valid);
+  retask_armed :
+  cover property (@(posedge clk) disable iff (rst) arm_valid && arm.kind == ArmRetask);
+  pair_armed :
+  cover property (@(posedge clk) disable iff (rst) arm_valid && arm.pair);
+  abort_done_seen :
+  cover property (@(posedge clk) disable iff (rst) abort_done_valid);
+  snapshot_refused_seen :
+  cover property (@(posedge clk) disable iff (rst) snapshot_refused);
   register_write_read_one_address :
   cover property (@(posedge clk) disable iff (rst)
     s_axil_awvalid && s_axil_arvalid && s_axil_awaddr == s_axil_araddr);
 
   // Resets
-  reset_during_dump : cover property (@(posedge clk) dump_valid && !rst ##1 rst);
-  reset_during_memory_write : cover property (@(posedge clk) m_axi_wvalid && !rst ##1 rst);
+  reset_during_dump :
+  cover property (@(posedge clk) dump_valid && !rst ##1 rst);
+  reset_during_memory_write :
+  cover property (@(posedge clk) m_axi_wvalid && !rst ##1 rst);
 
 endmodule
 
@@ -156,31 +166,31 @@ bind chp_core chp_cover_points #(
     .NumAntennas(NumAntennas),
     .NumChannels(NumChannels)
 ) cover_points (
-    .clk               (clk),
-    .rst               (rst),
-    .dump_valid        (dumps.valid),
-    .dump_ready        (dumps.ready),
-    .dump              (dumps.payload),
-    .latch_valid       (latches.valid),
-    .latch_ready       (latches.ready),
-    .latch             (latches.payload),
-    .cfg_valid         (cfg.valid),
-    .cfg_ready         (cfg.ready),
-    .cfg_access        (cfg.access),
-    .arm_valid         (commit.arm_valid),
-    .arm               (commit.arm),
-    .refuse_valid      (commit.refuse_valid),
-    .switch_valid      (commit.switch_valid),
-    .switch_event      (commit.switch_event),
-    .abort_valid       (commit.abort_valid),
-    .abort_channel     (commit.abort_channel),
-    .abort_done_valid  (commit.abort_done_valid),
-    .abort_done        (commit.abort_done),
-    .decimated_valid   (samples.decimated_valid),
-    .decimated_blank   (samples.decimated_blank),
+    .clk(clk),
+    .rst(rst),
+    .dump_valid(dumps.valid),
+    .dump_ready(dumps.ready),
+    .dump(dumps.payload),
+    .latch_valid(latches.valid),
+    .latch_ready(latches.ready),
+    .latch(latches.payload),
+    .cfg_valid(cfg.valid),
+    .cfg_ready(cfg.ready),
+    .cfg_access(cfg.access),
+    .arm_valid(commit.arm_valid),
+    .arm(commit.arm),
+    .refuse_valid(commit.refuse_valid),
+    .switch_valid(commit.switch_valid),
+    .switch_event(commit.switch_event),
+    .abort_valid(commit.abort_valid),
+    .abort_channel(commit.abort_channel),
+    .abort_done_valid(commit.abort_done_valid),
+    .abort_done(commit.abort_done),
+    .decimated_valid(samples.decimated_valid),
+    .decimated_blank(samples.decimated_blank),
     .snapshot_capturing(snapshot_port.capturing),
-    .snapshot_refused  (snapshot_port.refused),
-    .record_dropped    ({
+    .snapshot_refused(snapshot_port.refused),
+    .record_dropped({
       measurement_records.dropped,
       timebase_event_records.dropped,
       dump_records.dropped,
@@ -189,12 +199,12 @@ bind chp_core chp_cover_points #(
       acquisition_records.dropped,
       seq_event_records.dropped
     }),
-    .s_axil_awvalid    (s_axil_awvalid),
-    .s_axil_awaddr     (s_axil_awaddr),
-    .s_axil_arvalid    (s_axil_arvalid),
-    .s_axil_araddr     (s_axil_araddr),
-    .m_axi_bvalid      (m_axi_bvalid),
-    .m_axi_bready      (m_axi_bready),
-    .m_axi_bresp       (m_axi_bresp),
-    .m_axi_wvalid      (m_axi_wvalid)
+    .s_axil_awvalid(s_axil_awvalid),
+    .s_axil_awaddr(s_axil_awaddr),
+    .s_axil_arvalid(s_axil_arvalid),
+    .s_axil_araddr(s_axil_araddr),
+    .m_axi_bvalid(m_axi_bvalid),
+    .m_axi_bready(m_axi_bready),
+    .m_axi_bresp(m_axi_bresp),
+    .m_axi_wvalid(m_axi_wvalid)
 );
