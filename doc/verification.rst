@@ -1272,7 +1272,8 @@ points that were never hit are listed in ``dv/known_issues.txt`` with their reas
    * - ``abort_with_dump_waiting``
      - 0
    * - ``every_channel_dumps_on_one_sample``
-     - 2
+     - 2, counted by an earlier form of the point that needed one more dump after the run. The
+       current form, which counts the last dump of the run, has not been run
    * - ``dump_backpressure``
      - 64,833
    * - ``record_refused_by_dma``

@@ -57,7 +57,7 @@ module chp_cover_points
   logic shared_code;
   rx_time_t bunch_time;
   int unsigned bunch_count;
-  logic bunch_full;
+  logic bunch_last;
 
   // Track held commits, codes and running masters
   always_ff @(posedge clk) begin
@@ -107,7 +107,7 @@ module chp_cover_points
       bunch_count <= (bunch_count != 0 && dump.sample_time == bunch_time) ? bunch_count + 1 : 1;
     end
   end
-  assign bunch_full = bunch_count == NumChannels;
+  assign bunch_last = bunch_count == NumChannels - 1;
 
   // Requirements corner cases
   commit_on_nh20_boundary :
@@ -130,7 +130,8 @@ module chp_cover_points
 
   // Load and backpressure
   every_channel_dumps_on_one_sample :
-  cover property (@(posedge clk) disable iff (rst) dump_valid && dump_ready && bunch_full);
+  cover property (@(posedge clk) disable iff (rst)
+    dump_valid && dump_ready && bunch_last && dump.sample_time == bunch_time);
   dump_backpressure :
   cover property (@(posedge clk) disable iff (rst) dump_valid && !dump_ready);
   record_refused_by_dma :
