@@ -51,7 +51,7 @@ issues).
 The test command, which CI runs through `.ci/run`, is:
 
 ```
-make lint elab test coverage mutants
+make lint elab test coverage formal mutants
 ```
 
 `make lint` runs Verilator `-Wall` and slang on both builds, `make elab` reads both builds into Yosys and
@@ -84,7 +84,7 @@ runs one row per core, then recompiles only the parts of a unit testbench that i
 touches, once a build of that testbench without coverage is in the cache. The builds of `make test`
 carry coverage and so no longer fill the cache for `make mutants`. Pass `--exact` to select tests by their whole name instead of a prefix.
 
-The CI run (`make lint elab test coverage mutants`) is meant to finish in half an hour, and it does
+The CI run (`make lint elab test coverage formal mutants`) is meant to finish in half an hour, and it does
 not yet. The CPU seconds below were measured on a shared 8-core machine, and without coverage they add
 up to about 14,200. On two such cores that is about 118 minutes, close to the 120-minute limit of a CI
 run. Coverage adds to it. In the one run with coverage (149 tests of the testbenches with line
