@@ -277,8 +277,10 @@ the register file sends only once the abort is complete.
 
 Aborts are acknowledged in arrival order, in batches. When an abort reaches the head of the queue,
 the DMA counts the records held in each region and in the mover, and it waits until that many
-records have left each region, so every record of the old task has been written or discarded. It
-then acknowledges that abort and every abort queued behind it at that moment, one a cycle. An abort
+records have left each region. It then waits for the write responses of every burst decided until
+that moment, so every record of the old task has been written or discarded, because a channel that
+starts again must not find a record of its old task still on its way to memory. It then
+acknowledges that abort and every abort queued behind it at that moment, one a cycle. An abort
 therefore waits for at most two drains of the record buffer and the acknowledges ahead of it. With
 the AXI slave ready in most cycles this is a few hundred cycles, well inside the 50 µs that an
 abort may take (``dma_unit_abort_burst`` checks 4,092 cycles with an abort every 25 cycles), but

@@ -515,6 +515,8 @@ module chp_dma
       .release_head(fifo_pop_ready),
       .decide_kill(decide_kill),
       .move_killed(move_killed),
+      .burst_issue(decide_issue || export_issue),
+      .burst_answer(response || export_response),
       .abort_drops(abort_drops),
       .abort_drops_write(abort_drops_write)
   );

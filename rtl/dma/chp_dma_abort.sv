@@ -5,7 +5,8 @@ module chp_dma_abort
 #(
     parameter  int unsigned NumSources     = 7,
     parameter  int unsigned OccupancyWidth = 5,
-    localparam int unsigned CounterWidth   = 16
+    localparam int unsigned CounterWidth   = 16,
+    localparam int unsigned AnswerWidth    = 6
 ) (
     input logic clk,
     input logic rst,
@@ -25,6 +26,10 @@ module chp_dma_abort
     input logic                                      decide_kill,
     input logic [NumSources-1:0]                     move_killed,
 
+    // Bursts decided and bursts answered on the write response channel
+    input logic burst_issue,
+    input logic burst_answer,
+
     // Records discarded for aborts
     output logic [CounterWidth-1:0] abort_drops,
     input  logic                    abort_drops_write
@@ -38,6 +43,10 @@ module chp_dma_abort
   logic [$clog2(MaxChannels+1)-1:0] batch;
   logic snapshot_taken;
   logic [NumSources-1:0][OccupancyWidth-1:0] remaining;
+  logic regions_left;
+  logic answer_phase;
+  logic [AnswerWidth-1:0] unanswered;
+  logic [AnswerWidth-1:0] answers_due;
 
   // Finish commits at once
   always_ff @(posedge clk) begin
@@ -84,7 +93,36 @@ module chp_dma_abort
       .count(aborts_queued)
   );
 
-  assign abort_ack = abort_waiting && snapshot_taken && (resetting || remaining == '0);
+  // Acknowledge once the held records have left their regions and every burst decided until then
+  // has its write response. A record chosen for a burst before the abort is still written, and it
+  // must reach memory before the channel can start again, so leaving the region is not enough.
+  assign regions_left = remaining == '0;
+  assign abort_ack = abort_waiting && snapshot_taken
+                     && (resetting || (answer_phase && answers_due == '0));
+
+  // Count the bursts that wait for their write response
+  always_ff @(posedge clk) begin
+    if (local_rst) begin
+      unanswered <= '0;
+    end else begin
+      unanswered <= unanswered + AnswerWidth'(burst_issue) - AnswerWidth'(burst_answer);
+    end
+  end
+
+  // Take the bursts still unanswered when the held records have left, and wait for their responses,
+  // which arrive in order
+  always_ff @(posedge clk) begin
+    if (local_rst) begin
+      answer_phase <= 1'b0;
+      answers_due <= '0;
+    end else if (snapshot_taken && regions_left && !answer_phase) begin
+      answer_phase <= 1'b1;
+      answers_due <= unanswered - AnswerWidth'(burst_answer);
+    end else begin
+      if (burst_answer && answers_due != '0) answers_due <= answers_due - 1'b1;
+      if (abort_ack && batch == $bits(batch)'(1)) answer_phase <= 1'b0;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (rst) begin
