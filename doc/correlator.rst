@@ -519,6 +519,17 @@ start from zero at the switch that sets PAIR. The register file aborts a running
 pairs it (see the configuration document). While its master is idle, a slave is an ordinary idle
 channel.
 
+You can abort a paired slave alone while its master runs. The abort takes the slave's processing
+cycle as it does for any channel (see Abort), so the slave does not process the sample of that
+cycle, although its master does. The slave's partial sums are discarded, its full dump register is
+emptied, and its own generation and task number are incremented and reported on
+``abort_done_valid``. The slave stays paired and processes again from the next sample, with sums
+that start from zero. Its next dump holds the samples after the abort sample up to the master's next
+code epoch and carries the master's generation as before. When the master's code epoch falls on the
+abort sample, the slave has no dump at that epoch. A latch on the abort sample gives the slave the
+master's record, as on any other sample of the pair. No restore is made for the slave (see the
+configuration document).
+
 Registers
 ---------
 

@@ -238,10 +238,11 @@ package ref_sample_pkg;
       queue_event(item.channel, event_item);
     endfunction
 
+    // Place the abort one cycle late as well, because it passes the same slice register as an arm
     virtual function void abort(channel_t channel);
       corr_event event_item = new();
       event_item.kind = EventAbort;
-      event_item.cycle = cycle;
+      event_item.cycle = cycle + ref_config_pkg::ArmSettleCycles - 1;
       queue_event(channel, event_item);
     endfunction
 
@@ -572,8 +573,11 @@ package ref_sample_pkg;
       foreach (channels[c]) begin
         corr_channel ch = channels[c];
         longint processing_cycle = item.cycle + 1 + longint'(c % SlotsPerSlice);
+        int aborts_before = ch.aborts.size();
+        bit aborted;
 
         apply_events(ch, processing_cycle);
+        aborted = ch.aborts.size() != aborts_before;
         if (c % 2 == 1 && !slave_active[c]) ch.paired = 0;
 
         if (ch.start_pending && item.index == ch.start_sample) begin
@@ -589,8 +593,9 @@ package ref_sample_pkg;
           channels[c+1].slave_antenna = 1 - int'(ch.word(PageCorrCtrl)[AntennaBit]);
         end
 
+        // A slave aborted alone skips the sample of its abort and follows its master from the next one
         if (c % 2 == 1 && slave_active[c]) begin
-          process_slave(ch, channels[c-1], item);
+          if (!aborted) process_slave(ch, channels[c-1], item);
         end else if (ch.running) begin
           process_running(ch, item);
         end
@@ -612,8 +617,8 @@ package ref_sample_pkg;
         if (slave) source = channels[c-1];
         item = '0;
         item.channel = channel_t'(c);
-        item.generation = ch.generation;
-        item.task_num = ch.task_num;
+        item.generation = source.generation;
+        item.task_num = source.task_num;
         item.active = source.running;
         item.slave = slave;
         if (source.running) begin
