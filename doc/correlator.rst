@@ -804,8 +804,8 @@ The array has two testbenches of its own in ``dv/corr``, listed in ``dv/corr/tes
        a restart, and a start from a copy of a slot not written since reset
    * - ``corr_dual_pairs``
      - Dual build: pairing a slave whose generation parity differs from the master's, a stale
-       rate write to the slave, an antenna swap, a pair set up at its start, unpairing and a
-       master abort
+       rate write to the slave, an antenna swap, a slave aborted alone with a latch on the sample
+       of its abort, a pair set up at its start, unpairing and a master abort
    * - ``corr_dual_random``
      - The random test in the dual build
 

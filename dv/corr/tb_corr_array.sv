@@ -237,6 +237,13 @@ module tb_corr_array;
         abort_value = '{channel_t'(channel), generation, task_num, 1'b0};
         latch_value.generation = generation;
         latch_value.task_num = task_num;
+
+        // A paired slave still latches its master's record on the sample of its own abort
+        if (master != null && master.last_processed && master.last_pair) begin
+          latch_value = master.last_latch;
+          latch_value.channel = channel_t'(channel);
+          latch_value.slave = 1;
+        end
         return;
       end
 
@@ -1193,6 +1200,18 @@ module tb_corr_array;
     $display("dual: a stale rate write to the slave, and an antenna swap of the pair");
     rate_write(1, 32'h1234, 32'h8000_0000, model[1].task_num, model[1].epoch - 1);
     commit_pair(0, pair_control | (32'd1 << AntennaBit));
+    wait_samples(1500);
+
+    // Send the abort in the cycle after the tick of the sample before, so that it acts on the latched sample
+    $display("dual: the slave aborted alone while its master runs, with a latch on the sample of its abort");
+    begin
+      bit [63:0] target = sample_counter + 50;
+      epoch_samples.push_back(target);
+      while (!(samples.tick && time_bus.sample_index == target - 1)) @(negedge clk);
+      abort_channel(1);
+    end
+    while (model[1].abort_pending || expected_abort[1].size() > 0) @(negedge clk);
+    if (!model[0].running || !model[0].last_pair) fail("master 0 stopped with its slave's abort");
     wait_samples(1500);
 
     $display("dual: pair 2/3 paired from its start on antenna 1");

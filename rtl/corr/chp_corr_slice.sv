@@ -329,7 +329,7 @@ module chp_corr_slice
     latch_next.generation = generation_after;
     latch_next.task_num = task_after;
     latch_step_next = '0;
-    if (do_slave) begin
+    if (proc_valid && slave_mode) begin
       latch_step_next = latch_held_step;
       latch_next = latch_held;
       latch_next.channel = channel_of(slot);

@@ -143,7 +143,7 @@ run; the pass count gives 1,231 × 32,768 cycles plus about 300, 492.9 ms) and l
 
 ## Known issues
 
-Two tests are listed in `dv/known_issues.txt`, where they fail without failing CI:
+One test is listed in `dv/known_issues.txt`, where it fails without failing CI:
 
 - `top_abort_all` aborts all 48 channels about five cycles apart while they run. Only the first two to
   four aborts end, with their restore copies, and the other channels keep `ChannelAbortBit` set for
@@ -152,11 +152,6 @@ Two tests are listed in `dv/known_issues.txt`, where they fail without failing C
   aborts five cycles apart in the 8-channel build already leave the second one pending
   (`+abort_channels=2 +abort_commit=0` on `tb_top_small`). The worst case of the 50 µs abort limit is
   therefore not measured.
-- `top_abort_slave` aborts the slave of a running pair alone. The slave's next dump differs from the
-  correlator model by the contribution of one sample. At the listed seed only the pilot late tap
-  differs, which departs from the rule that a slave uses its master's tap weights. At another seed
-  every tap differs, which fits a slave that skips the sample of its own abort, and the correlator
-  document does not say whether it should.
 
 The list also holds one mutant row, which is reported by `make mutants` without failing it:
 
