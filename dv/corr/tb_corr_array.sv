@@ -1202,12 +1202,12 @@ module tb_corr_array;
     commit_pair(0, pair_control | (32'd1 << AntennaBit));
     wait_samples(1500);
 
-    // Send the abort in the cycle after the tick of the sample before, so that it acts on the latched sample
+    // Send the abort in the tick cycle of the latched sample, which the slave processes two cycles later
     $display("dual: the slave aborted alone while its master runs, with a latch on the sample of its abort");
     begin
       bit [63:0] target = sample_counter + 50;
       epoch_samples.push_back(target);
-      while (!(samples.tick && time_bus.sample_index == target - 1)) @(negedge clk);
+      while (!(samples.tick && time_bus.sample_index == target)) @(negedge clk);
       abort_channel(1);
     end
     while (model[1].abort_pending || expected_abort[1].size() > 0) @(negedge clk);
