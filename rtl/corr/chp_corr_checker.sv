@@ -56,8 +56,8 @@ module chp_corr_checker
   // A dump that finds its register full would be dropped
   always_comb begin
     for (int slice = 0; slice < NumSlices; slice++) begin
-      int channel;
-      channel = slice * SlotsPerSlice + int'(dump_slot[slice]);
+      channel_t channel;
+      channel = channel_t'(slice * SlotsPerSlice + int'(dump_slot[slice]));
       dump_overruns[slice] = dump_valid[slice] && dump_full[channel];
     end
   end
