@@ -82,6 +82,12 @@ A commit then goes through these steps:
 A copy issues one configuration bus access per cycle while the bus is ready. A start issues 57
 accesses (``CfgCopy`` and 56 words), so it occupies the copy engine for about 60 cycles.
 
+The bus reaches the correlator array, the integration unit and the loop engine. Each unit is offered
+an access until it takes it, and then not again, and the access completes on the bus in the cycle in
+which the last of the three takes it. A unit never sees an access twice, because a unit that did
+would repeat it (the loop engine repeats its 20-word slot copy), and two units that stall in step
+could then keep the access from ever completing.
+
 Commit timing
 -------------
 

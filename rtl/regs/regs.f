@@ -4,4 +4,5 @@ rtl/regs/chp_regs_channels.sv
 rtl/regs/chp_regs_copy.sv
 rtl/regs/chp_regs_windows.sv
 rtl/regs/chp_regs_globals.sv
+rtl/regs/chp_regs_cfg_split.sv
 rtl/regs/chp_regs.sv

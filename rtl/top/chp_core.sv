@@ -125,13 +125,14 @@ module chp_core
   chp_cfg_if idu_cfg ();
   chp_cfg_if loop_cfg ();
 
-  assign corr_cfg.valid = cfg.valid;
-  assign corr_cfg.access = cfg.access;
-  assign idu_cfg.valid = cfg.valid;
-  assign idu_cfg.access = cfg.access;
-  assign loop_cfg.valid = cfg.valid;
-  assign loop_cfg.access = cfg.access;
-  assign cfg.ready = corr_cfg.ready & idu_cfg.ready & loop_cfg.ready;
+  chp_regs_cfg_split cfg_split (
+      .clk (clk),
+      .rst (rst),
+      .bus (cfg),
+      .corr(corr_cfg),
+      .idu (idu_cfg),
+      .loop(loop_cfg)
+  );
 
   // Commit completion and abort drain
   chp_unit_ctrl_if idu_ctrl ();
