@@ -26,6 +26,7 @@ module tb_regs
   int unsigned ready_percent = 70;
   int unsigned cfg_ready_percent = 70;
   int unsigned max_delay = 3;
+  bit unit_stalls = 0;
   longint unsigned watchdog = 2_000_000;
 
   always #5 clk = !clk;
@@ -34,6 +35,9 @@ module tb_regs
 
   // Interfaces
   chp_cfg_if cfg ();
+  chp_cfg_if corr_cfg ();
+  chp_cfg_if idu_cfg ();
+  chp_cfg_if loop_cfg ();
   chp_commit_if commit ();
   chp_unit_ctrl_if ctrl[NumUnits] ();
   chp_stream_if #(.payload_t(seq_commit_t)) seq_commits ();
@@ -399,7 +403,40 @@ module tb_regs
   switch_t abort_done_queue[$];
   channel_t refuse_queue[$];
 
-  always @(negedge clk) cfg.ready <= $urandom_range(99) < cfg_ready_percent;
+  // Split the configuration bus to the three units as the core does
+  chp_regs_cfg_split cfg_split (
+      .bus (cfg),
+      .corr(corr_cfg),
+      .idu (idu_cfg),
+      .loop(loop_cfg)
+  );
+
+  // Stall the units. By default only the correlator stalls, at random. With +unit_stalls each unit
+  // stalls the way its design does: the correlator for one cycle after each copy it takes, the loop
+  // engine for its 20-word slot copy, which its jobs hold up while any channel runs, and the
+  // integration unit in random dump lookups.
+  logic corr_took_copy = 1'b0;
+  logic loop_took_copy = 1'b0;
+  int unsigned loop_busy = 0;
+
+  always @(posedge clk) begin
+    corr_took_copy <= corr_cfg.valid && corr_cfg.ready && corr_cfg.access.op == CfgCopy;
+    loop_took_copy <= loop_cfg.valid && loop_cfg.ready && loop_cfg.access.op == CfgCopy;
+  end
+
+  always @(negedge clk) begin
+    if (unit_stalls) begin
+      if (loop_took_copy) loop_busy = 21;
+      else if (loop_busy > 0 && !(dut.running != '0 && $urandom_range(3) == 0)) loop_busy--;
+      corr_cfg.ready <= !corr_took_copy;
+      idu_cfg.ready  <= $urandom_range(7) != 0;
+      loop_cfg.ready <= loop_busy == 0;
+    end else begin
+      corr_cfg.ready <= $urandom_range(99) < cfg_ready_percent;
+      idu_cfg.ready  <= 1'b1;
+      loop_cfg.ready <= 1'b1;
+    end
+  end
 
   always @(posedge clk) begin
     commit.switch_valid <= 1'b0;
@@ -700,8 +737,9 @@ module tb_regs
     void'($value$plusargs("ready_percent=%d", ready_percent));
     void'($value$plusargs("cfg_ready_percent=%d", cfg_ready_percent));
     void'($value$plusargs("max_delay=%d", max_delay));
-    $display("tb_regs: test %s, ready %0d%%, configuration bus ready %0d%%", test_name,
-             ready_percent, cfg_ready_percent);
+    unit_stalls = $test$plusargs("unit_stalls");
+    $display("tb_regs: test %s, ready %0d%%, configuration bus ready %0d%%%s", test_name,
+             ready_percent, cfg_ready_percent, unit_stalls ? ", unit stalls" : "");
     hardware_reset($urandom_range(2, 9));
     run_test(test_name);
     repeat (20) @(negedge clk);

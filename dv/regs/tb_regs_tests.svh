@@ -1321,6 +1321,126 @@ task automatic test_abort_slot();
   check_equal("aborts checked", 32'(checked != 0), 1);
 endtask
 
+// Send a command without waiting for its write response
+task automatic command_posted(int unsigned channel, command_op_e op);
+  fork
+    drive_aw(RegCommand, 0);
+    drive_w(command_word(channel, op, 3'b000), 4'hF, 0);
+  join
+endtask
+
+// Aborts of running channels a few cycles apart, and aborts while another channel's restore is on
+// the bus, each timed against the abort limit and checked for exactly one restore
+task automatic test_abort_burst();
+  localparam int unsigned AbortLimitCycles = 4092;
+  int unsigned burst[$] = '{2, 3, 9, 20, 21, 30, 47};
+  int unsigned during_restore[$] = '{40, 42};
+  int unsigned aborted[$];
+  longint unsigned sent[NumChannels];
+  longint unsigned ended[NumChannels];
+  int unsigned abort_mark;
+  int unsigned cfg_mark;
+  int unsigned restore_mark;
+  int unsigned restores;
+  int unsigned responses;
+  longint unsigned started;
+  longint unsigned slowest = 0;
+  logic [31:0] status;
+
+  wait_init();
+
+  // Start every channel that will be aborted
+  foreach (burst[k]) start_channel(burst[k]);
+  start_channel(41);
+  foreach (during_restore[k]) start_channel(during_restore[k]);
+  $display("[%0d] %0d channels running", cycle, burst.size() + during_restore.size() + 1);
+
+  abort_mark = abort_log.size();
+  cfg_mark = cfg_log.size();
+  restore_mark = restore_checks;
+  foreach (ended[c]) ended[c] = 0;
+
+  // Post the aborts as fast as the host port takes them, with up to four idle cycles between
+  responses = b_queue.size();
+  foreach (burst[k]) begin
+    sent[burst[k]] = cycle;
+    command_posted(burst[k], CommandAbort);
+    aborted.push_back(burst[k]);
+    repeat ($urandom_range(0, 4)) @(negedge clk);
+  end
+  $display("[%0d] %0d aborts posted in %0d cycles", cycle, burst.size(), cycle - sent[burst[0]]);
+
+  // Abort channel 41, then two more while its restore copy is on the bus
+  sent[41] = cycle;
+  command_posted(41, CommandAbort);
+  aborted.push_back(41);
+  started = cycle;
+  while (!(dut.copy.active && dut.copy.restore_copy && dut.copy.channel == channel_t'(41))) begin
+    if (cycle - started > AbortLimitCycles) begin
+      fail("restore of channel 41 never began");
+      break;
+    end
+    @(negedge clk);
+  end
+  $display("[%0d] restore of channel 41 in progress, aborting channels %p", cycle, during_restore);
+  foreach (during_restore[k]) begin
+    sent[during_restore[k]] = cycle;
+    command_posted(during_restore[k], CommandAbort);
+    aborted.push_back(during_restore[k]);
+  end
+
+  // Collect the write responses
+  started = cycle;
+  while (b_queue.size() < responses + aborted.size() && cycle - started < 1000) @(negedge clk);
+  check_equal("abort write responses", b_queue.size() - responses, aborted.size());
+  while (b_queue.size() > responses) check_equal("abort write response", 32'(b_queue.pop_front()), 32'(Okay));
+
+  // Time every abort to its end
+  started = cycle;
+  forever begin
+    bit pending = 0;
+    foreach (aborted[k]) begin
+      if (ended[aborted[k]] == 0 && !dut.aborting[aborted[k]]) ended[aborted[k]] = cycle;
+      if (ended[aborted[k]] == 0) pending = 1;
+    end
+    if (!pending || cycle - started > 2 * AbortLimitCycles) break;
+    @(negedge clk);
+  end
+  foreach (aborted[k]) begin
+    int unsigned c = aborted[k];
+    if (ended[c] == 0) begin
+      fail($sformatf("channel %0d: abort never ended", c));
+    end else begin
+      checks++;
+      if (ended[c] - sent[c] > slowest) slowest = ended[c] - sent[c];
+      if (ended[c] - sent[c] > AbortLimitCycles)
+        fail($sformatf("channel %0d: abort took %0d cycles", c, ended[c] - sent[c]));
+    end
+  end
+
+  // One abort sent and one restore copy for each channel
+  foreach (aborted[k]) begin
+    int unsigned c = aborted[k];
+    int unsigned abort_count = 0;
+    restores = 0;
+    for (int i = abort_mark; i < abort_log.size(); i++) if (abort_log[i] == channel_t'(c)) abort_count++;
+    for (int i = cfg_mark; i < cfg_log.size(); i++)
+      if (cfg_log[i].op == CfgCopy && cfg_log[i].channel == channel_t'(c)) restores++;
+    check_equal($sformatf("aborts sent for channel %0d", c), abort_count, 1);
+    check_equal($sformatf("restore copies of channel %0d", c), restores, 1);
+    read_status(c, status);
+    check_equal($sformatf("channel %0d status flags after the abort", c),
+                32'({status[ChannelAbortBit], status[ChannelRunningBit], status[ChannelCommitBit]}), 0);
+    check_equal($sformatf("channel %0d generation after the abort", c),
+                32'(status[ChannelGenerationLsb+:8]), corr_generation[c]);
+    check_equal($sformatf("channel %0d task after the abort", c), 32'(status[ChannelTaskLsb+:8]),
+                corr_task[c]);
+  end
+  check_equal("restored slots checked", restore_checks - restore_mark, aborted.size());
+  $display("[%0d] %0d aborts ended, slowest %0d cycles", cycle, aborted.size(), slowest);
+endtask
+
+
 task automatic run_test(string name);
   case (name)
     "reset": test_reset();
@@ -1336,6 +1456,7 @@ task automatic run_test(string name);
     "fair": test_fair();
     "arm_timing": test_arm_timing();
     "abort_slot": test_abort_slot();
+    "abort_burst": test_abort_burst();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask

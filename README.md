@@ -111,7 +111,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | Engine cycles of one 32,768-point pass | 32,768 a pass | 32 passes and 364 cycles in a full-size job | `make test` (`acq_full_size`) |
 | Heading: pair phase-difference records against the model's value, dual build | equal | equal, every pair record in order; worst 0.0279 cycle from the signal's offset | `make test` (`heading_pairs`, `heading_pair_move`) |
 | Decoded navigation bits against the model's Viterbi decoder on the same soft symbols, top level | equal | equal on four channels from 30 to 40 dB-Hz, with two slips and one erased symbol (4 records, depth 1) | `make test` (`fec_bits`) |
-| Abort to idle, all 48 channels aborted together while running with records in flight | 4,092 cycles (50 µs) | not measured, because 46 of 48 aborts never end (Known issues); 396 cycles (4.8 µs) with the aborts 50 cycles apart | `make test` (`top_abort_all`) |
+| Abort to idle, all 48 channels aborted together while running with records in flight | 4,092 cycles (50 µs) | 933 cycles (11.4 µs), on channel 47; the test still fails on two loop records of aborted tasks (Known issues) | `make test` (`top_abort_all`) |
 | Mean C/N0 reading against the estimator's expectation for the front-end model's satellites, 1 ms pilot, open loop | within the derived tolerance | 35 dB-Hz: 31.89 against 31.27 dB-Hz (±2.08); 42 dB-Hz: 38.25 against 38.54 (±1.51); 50 dB-Hz: 46.48 against 46.67 (±1.62); mean offset 0.08 dB (±1.17) | `make test` (`top_cn0_truth`) |
 | Viterbi steps per second, traceback depth 64 (48 channels at 50 bps need 2,400) | 2,400 | 478,596 (171 cycles a step) | `make test` (`fec_throughput48`) |
 | Correlator invariants at one slice (`chp_corr`, four channels) | proved | all three proved unbounded (four tasks) | `make formal` |
@@ -145,13 +145,11 @@ run; the pass count gives 1,231 × 32,768 cycles plus about 300, 492.9 ms) and l
 
 Two tests are listed in `dv/known_issues.txt`, where they fail without failing CI:
 
-- `top_abort_all` aborts all 48 channels about five cycles apart while they run. Only the first two to
-  four aborts end, with their restore copies, and the other channels keep `ChannelAbortBit` set for
-  good, although the correlator array reports every abort. With the aborts 25 cycles apart 39 of 48
-  still never end, and with 50 cycles or more between them every abort ends within 396 cycles. Two
-  aborts five cycles apart in the 8-channel build already leave the second one pending
-  (`+abort_channels=2 +abort_commit=0` on `tb_top_small`). The worst case of the 50 µs abort limit is
-  therefore not measured.
+- `top_abort_all` aborts all 48 channels about five cycles apart while they run. Every abort ends,
+  the slowest after 933 cycles, but two loop records of the aborted tasks reach host memory after the
+  register file has ended those aborts, and the scoreboard reports them as unexpected. Whether the
+  loop engine or the DMA acknowledges an abort too early, or the scoreboard sees the records late, is
+  not yet known.
 - `top_abort_slave` aborts the slave of a running pair alone. The slave's next dump differs from the
   correlator model by the contribution of one sample. At the listed seed only the pilot late tap
   differs, which departs from the rule that a slave uses its master's tap weights. At another seed
