@@ -229,7 +229,10 @@ slave's slots follow its master's generation and are written only by the master'
 paired master the restore is repeated for the slave, into the slot of the master's new generation,
 as the copy of a commit is. The test
 ``regs_abort_slot`` (``make test``) aborts in the middle of a copy, just after one, during a
-sequencer copy and before a start sample, and then starts the channel.
+sequencer copy and before a start sample, and then starts the channel. ``regs_abort_burst`` aborts
+running channels a few cycles apart and two more while another channel's restore is on the bus, and
+checks that each abort ends within 50 us after exactly one restore. ``regs_abort_burst_units`` does
+the same while the three units on the configuration bus stall as their designs do.
 
 Pairs
 -----
