@@ -82,6 +82,12 @@ A commit then goes through these steps:
 A copy issues one configuration bus access per cycle while the bus is ready. A start issues 57
 accesses (``CfgCopy`` and 56 words), so it occupies the copy engine for about 60 cycles.
 
+The bus reaches the correlator array, the integration unit and the loop engine. Each unit is offered
+an access until it takes it, and then not again, and the access completes on the bus in the cycle in
+which the last of the three takes it. A unit never sees an access twice, because a unit that did
+would repeat it (the loop engine repeats its 20-word slot copy), and two units that stall in step
+could then keep the access from ever completing.
+
 Commit timing
 -------------
 
@@ -223,7 +229,10 @@ slave's slots follow its master's generation and are written only by the master'
 paired master the restore is repeated for the slave, into the slot of the master's new generation,
 as the copy of a commit is. The test
 ``regs_abort_slot`` (``make test``) aborts in the middle of a copy, just after one, during a
-sequencer copy and before a start sample, and then starts the channel.
+sequencer copy and before a start sample, and then starts the channel. ``regs_abort_burst`` aborts
+running channels a few cycles apart and two more while another channel's restore is on the bus, and
+checks that each abort ends within 50 us after exactly one restore. ``regs_abort_burst_units`` does
+the same while the three units on the configuration bus stall as their designs do.
 
 Pairs
 -----
