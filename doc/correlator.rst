@@ -382,9 +382,12 @@ of ``PageEpochInit``. The NH phase of the signal is applied by the integration u
 Each channel has one dump register. A dump that finds its channel's register still full is dropped
 and counted in the channel's overrun counter. The collector serves the full registers in
 round-robin order, starting after the channel it served last, and presents one dump at a time on
-``dumps``. It moves a dump to its output register only in a cycle the output register is empty,
-so it sustains one dump every two cycles, and the sink's ready never reaches the register enables
-(a timing path). Dumps of one channel leave in period order, and a dump of a channel
+``dumps``. It takes a full register only in a cycle in which the output register and the copy
+stage are empty, frees the register in that cycle, and copies its dump into the output register in
+the next cycle through a one-hot select held in flops. It therefore sustains one dump every three
+cycles, the sink's ready never reaches the register enables, and the picker never drives the wide
+select (both are timing paths). A dump that arrives in the take cycle of its own channel's register
+finds it full and is dropped, which the drain bound below excludes. Dumps of one channel leave in period order, and a dump of a channel
 leaves before its next dump is complete. Forty-eight dumps that complete on one sample reach an
 integration unit that takes one every 32 cycles after 1,536 cycles, well inside the 20,460 samples
 of a code period, so the overrun counter stays at zero within the budgets.
@@ -452,7 +455,8 @@ An abort sent in cycle t (``abort_valid``) stops the channel in its first proces
 t + 2 on, whether it runs or not, because it passes the same slice register as an arm. It therefore
 needs sample ticks to complete. That sample and every later one are not processed, the partial sums
 are discarded, an armed switch or pending start is cancelled, and the channel's full dump register
-is emptied. A dump already in the collector's output register is still delivered. The generation and
+is emptied. A dump already taken from its register (in the copy stage or in the output register)
+is still delivered. The generation and
 task number are incremented and ``abort_done_valid`` reports them with ``started`` = 0. The channel
 is then idle.
 

@@ -196,15 +196,18 @@ reduced layout is a long run.
 Results
 -------
 
-``make synth`` completes at full size (``chp_l5_top``, 12 slices). On the tree at the start of this
-release's area changes, Yosys took 49 min 34 s on four cores of a machine that other jobs kept at a
-load of about 20, within the hour that the architecture allows. ABC took 1,853 s of it. The report
-step (``repair_design`` and the timing checks) took another 11 minutes.
+``make synth`` completes at full size (``chp_l5_top``, 12 slices). It was run twice for this
+release, on the tree at its start and again after the collector's fix below. Yosys took 52 min 22 s
+in the first run and 1 h 18 min 58 s in the second, with 2,388 and 2,268 CPU seconds. The second run
+shared the machine with a test run at seven jobs and got 47 % of its four cores, so its wall time
+says more about the load than about the design, and the hour that the architecture allows was met
+only by the first run. The report step (``repair_design`` and the timing checks) takes another 11 to
+15 minutes.
 
-The table gives the figures that ``syn/synth_report.tcl`` reads from the netlist, beside the budgets
-of the architecture. Standard cells exclude the macros. Every instance is counted, so the twelve
-slices count twelve times although they are mapped once. Area is the sum of the cell outlines,
-macros included.
+The table gives the figures of the second run that ``syn/synth_report.tcl`` reads from the netlist,
+beside the budgets of the architecture. Standard cells exclude the macros. Every instance is
+counted, so the twelve slices count twelve times although they are mapped once. Area is the sum of
+the cell outlines, macros included.
 
 .. list-table:: Full-size synthesis of ``chp_l5_top`` (``make synth``)
    :header-rows: 1
@@ -216,53 +219,53 @@ macros included.
      - Flops
      - Area (µm²)
    * - ``corr``
-     - 974,657
+     - 664,882
      - 260,000
-     - 0
-     - 123,245
-     - 15,034,289
+     - 11
+     - 113,168
+     - 12,553,043
    * - ``acq``
-     - 188,935
+     - 188,609
      - 60,000
      - 47
      - 22,627
-     - 21,081,221
+     - 21,080,554
    * - ``idu``
-     - 103,736
+     - 103,067
      - 40,000
      - 23
      - 13,105
-     - 3,493,572
+     - 3,486,035
    * - ``loop``
-     - 48,673
+     - 48,292
      - 50,000
      - 20
      - 6,374
-     - 2,550,631
-   * - ``dma``
-     - 29,434
-     - 15,000
-     - 2
-     - 6,769
-     - 839,592
+     - 2,547,735
    * - ``regs``
-     - 26,187
+     - 25,071
      - 15,000
      - 3
-     - 3,134
-     - 815,665
-   * - ``seq``
-     - 22,800
+     - 3,038
+     - 797,800
+   * - ``dma``
+     - 25,070
      - 15,000
-     - 7
-     - 4,045
-     - 927,621
+     - 2
+     - 5,540
+     - 843,138
    * - ``fec``
-     - 18,667
+     - 18,647
      - 25,000
      - 11
      - 2,929
-     - 2,093,177
+     - 2,093,148
+   * - ``seq``
+     - 14,808
+     - 15,000
+     - 7
+     - 2,194
+     - 783,282
    * - ``fe``
      - 7,424
      - 10,000
@@ -276,11 +279,11 @@ macros included.
      - 1,445
      - 128,191
    * - ``snapshot``
-     - 5,074
+     - 5,088
      - 10,000
      - 7
      - 930
-     - 3,532,729
+     - 3,533,649
    * - ``reset_sync`` and top level
      - 5
      -
@@ -288,49 +291,59 @@ macros included.
      - 2
      - 125
    * - Total
-     - 1,432,205
+     - 1,107,576
      -
-     - 120
-     - 185,357
-     - 50,599,827
+     - 131
+     - 172,104
+     - 47,949,714
 
-Six units are over their budgets in this run: the correlator nearly four times, the acquisition
-engine three times, the IDU two and a half times, and the DMA, register file and sequencer by 52 %
-to 96 %. Four of them were reworked after this run and give these figures in ``make synth_unit``:
-one correlator slice 37,784 standard cells against about 20,000 (see below), ``chp_regs`` 24,878,
-``chp_dma`` 24,403 (5,540 flops, 2 macros) and ``chp_seq`` 14,642 (2,194 flops), the last within
-its budget of 15,000 (see :doc:`sequencer` and :doc:`dma`).
+Five units are over their budgets: the correlator two and a half times, the acquisition engine
+three times, the IDU two and a half times, and the register file and the DMA by two thirds. The
+sequencer, the loop engine, the FEC unit, the front end, the time base and the snapshot memory are
+within theirs. In the first run the correlator gave 809,829 cells. The collector, the latch stream
+and the event store now select their registers with one-hot selects and write each event entry
+from one slice only, and the slice was split (``chp_corr_slice`` 36,307 cells in
+``make synth_unit``), which together took 144,947 cells off the correlator. The correlator's storage
+that stays in flops is argued in :doc:`correlator` (Storage).
 
 The timing part of ``syn/synth_report.tcl`` runs ``repair_design`` first, which buffers and resizes
 as placement would, still without wires (OpenSTA takes the wire-load model of the slow Liberty
-file), and then lists the worst setup endpoints and paths at the slow corner. On this netlist it
-inserted 5,189 buffers on 52,333 nets.
+file), and then lists the worst setup endpoints and paths at the slow corner.
 
 .. list-table:: Setup at the slow corner after ``repair_design`` (``make synth``)
    :header-rows: 1
 
    * - Figure
-     - Value
+     - First run
+     - Second run
    * - Worst slack
-     - −4.39 ns
+     - −29.74 ns
+     - +0.43 ns (met)
    * - Total negative slack
-     - −24,918 ns
+     - −40,829 ns
+     - 0
    * - Failing endpoints
-     - 6,681, every one a dump register bit of the correlator's collector
+     - 7,197, all in the correlator's collector (6,657 register bits, the 512 bits of the output
+       stage, 14 full and 14 overrun bits)
+     - none
    * - Worst path
-     - The IDU's abort drain state through its dump ``ready`` into the collector's take decision,
-       then a net of 527 loads (the output register and the register enables) into
-       ``core/corr/collector/registers``
+     - The round-robin pick, decoded in the take cycle into the select of 48 registers of 512 bits
+       and into the register enables, through nets of 485 and 1,023 loads
+     - The IDU's shared multiplier into its product register (``core/idu/shared_multiply``), met
+       with 0.43 ns to spare
 
-The NH20 search's sums and the loop engine's instruction register, which failed by up to 0.50 ns in
-the run before, no longer appear: both were pipelined (a register after the NH20 sums RAM, a
-registered fetch address in the loop sequencer). A listing of every failing endpoint of the same
-netlist (``report_checks`` with one path per endpoint, outside the make targets) found no failing
-endpoint outside the collector.
+The second run inserted 4,724 buffers on 51,865 nets in ``repair_design`` and met setup at every
+endpoint. The figure is without wires, so the margin of the tightest paths (the IDU's shared
+multiplier, 0.43 ns) must be confirmed after placement, which ``make synth`` does not do.
 
-The collector now moves a dump into its output register only when that register is empty, so the
-sink's ``ready`` no longer reaches the register enables (see :doc:`correlator`). That change came
-after this run, and ``make synth`` has not been run again, so the fix is not confirmed at full size.
+In the first run the collector took a dump into its output stage in the cycle of the round-robin
+pick, so the picker's result drove the select of every register bit. The collector now frees the
+register in the take cycle and copies it into the output stage one cycle later, through a one-hot
+select held in flops, and a dump that arrives for a register in its take cycle is no longer stored
+in it (the drain bound proved by ``make formal`` excludes that case). The latch stream selects its
+register the same way. A listing of every failing endpoint of the first run's netlist
+(``report_checks`` with one path per endpoint, outside the make targets) found none outside the
+collector, so the NH20 and loop engine paths that failed two runs ago still pass.
 
 Register file alone
 ~~~~~~~~~~~~~~~~~~~
@@ -398,10 +411,10 @@ slots moved into a slot RAM. Area is the sum of the cell outlines, macros includ
      - Area (µm²)
      - Budget (cells)
    * - ``chp_corr_slice`` (``UNIT=chp_corr_slice``)
-     - 37,784
-     - 6,047
+     - 36,307
+     - 6,054
      - 0
-     - 652,954
+     - 650,983
      - 20,000
    * - ``chp_corr_slots`` (``UNIT=chp_corr_slots``)
      - 3,491
@@ -410,9 +423,11 @@ slots moved into a slot RAM. Area is the sum of the cell outlines, macros includ
      - 601,658
      - none
 
-The same target on the tree before the change gave the slice 51,281 cells, 6,939 flops and
-796,317 µm². The twelve slices therefore lose 1,720,356 µm² of standard cells, and the slot store
-adds 601,658 µm², of which the eleven 1P 256x32 macros of the slot RAM take 544,379 µm².
+The slice figure is that of the slice after its split into control, ring and working-copy modules.
+Before the split the same target gave 37,784 cells and 6,047 flops, and before the slot RAM 51,281
+cells, 6,939 flops and 796,317 µm². The slot RAM took 1,720,356 µm² of standard cells off the twelve
+slices, and the slot store adds 601,658 µm², of which the eleven 1P 256x32 macros of the slot RAM
+take 544,379 µm².
 
 One slice
 ~~~~~~~~~

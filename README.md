@@ -140,11 +140,12 @@ Each figure names the make target that measured it. Targets are the requirements
 | RTL line and branch points hit, over `rtl/` (156 of 181 tests; see Known issues) | 90 % in every unit and in total | 98.0 % of lines and 97.5 % of branches in total, every unit at 95.9 % or more | `make coverage` |
 | Cover points of the test plan (`doc/verification.rst`) hit | every one of 18 | 13 of 18, the other 5 listed as known issues | `make coverage` |
 | Standard cells of the FFT alone (`chp_acq_fft`), 32,768 points | 25,000 (its share of 60,000 for `chp_acq`) | 85,949 | `make fft_area` |
-| Yosys time of the full-size synthesis (`chp_l5_top`, 12 slices) | 1 h | 49 min 34 s on four cores of a loaded machine | `make synth` |
-| Units within their standard-cell budgets at full size | every unit | 5 of 11; 1,432,205 standard cells in all, before this release's area changes (`doc/physical.rst`) | `make synth` |
+| Yosys time of the full-size synthesis (`chp_l5_top`, 12 slices) | 1 h | 52 min 22 s at the start of this release; 1 h 18 min 58 s on the final correlator, with 2,268 CPU seconds on four cores that a test run shared | `make synth` |
+| Setup at the slow corner after `repair_design`, without wires, full size | no negative slack | met at every endpoint, worst slack +0.43 ns (IDU shared multiplier); −29.74 ns on 7,197 collector endpoints before the collector's fix | `make synth` |
+| Units within their standard-cell budgets at full size | every unit | 6 of 11; 1,107,576 standard cells in all (`doc/physical.rst`) | `make synth` |
 | Standard cells of `chp_dma` at full size | 15,000 | 24,982 | `make synth_unit UNIT=chp_dma` |
 | Standard cells of `chp_loop` with the Kalman program at full size | 50,000 | 48,185 | `make synth_unit UNIT=chp_loop` |
-| Standard cells of `chp_idu` at full size | 40,000 | 102,012 | `make synth_unit UNIT=chp_idu` |
+| Standard cells of `chp_idu` at full size | 40,000 | 103,531 | `make synth_unit UNIT=chp_idu` |
 | Standard cells of one correlator slice | about 20,000 | 36,307 | `make synth_unit UNIT=chp_corr_slice` |
 | Standard cells of `chp_regs` at full size | 15,000 | 24,878 | `make synth_unit UNIT=chp_regs` |
 | Standard cells of `chp_seq` at full size | 15,000 | 14,642 | `make synth_unit UNIT=chp_seq` |
@@ -206,31 +207,32 @@ Known weaknesses:
 - The DMA unit testbench no longer checks `DMA_ABORT_DROPS` against zero after a soft reset when
   aborts are on, because a soft reset keeps the abort marks and a record of a channel aborted before
   it can be dropped after it. The sum over each phase is still checked.
-- Area is far over the plan's budgets. The full-size `make synth`, run on the tree at the start of
-  this release's area changes, gave 1,432,205 standard cells, with the correlator at 974,657 against
-  260,000, `chp_acq` at 188,935 against 60,000 and the IDU at 103,736 against 40,000. The units changed
-  after that run give these figures in `make synth_unit`: one correlator slice 37,784 against about
-  20,000 (after its configuration slots moved to a slot RAM), `chp_regs` 24,878 against 15,000,
-  `chp_dma` 24,982 against 15,000 and `chp_seq` 14,642 within its 15,000. `chp_idu` gives 102,012 and
-  `chp_loop` 48,185 in the same target. Three attempts were made on the correlator slice, two on the
-  IDU, the FFT, the register file, the DMA and the sequencer. A second attempt at the FFT (delay lines
-  of 32 to 128 samples in macros, Booth multipliers) reached 62,930 cells in `make fft_area`; it was
-  taken out again after `acq_soft_reset` failed on a spectrum write queue overflow in the merged tree,
-  and the cause was not isolated.
-- `make synth` misses setup at the slow corner by 4.39 ns on 6,681 endpoints, every one a dump
-  register of the correlator's collector, reached from the IDU's dump `ready` through a net of 527
-  loads. The collector was then changed so that `ready` no longer reaches its register enables, but
-  `make synth` has not been run again, so the fix is not confirmed at full size. The two paths that
-  failed in the run before (the NH20 sums and the loop engine's instruction register) now pass.
-  There is no layout.
+- Area is far over the plan's budgets in five units. The full-size `make synth` on this release's
+  tree gave 1,107,576 standard cells, with the correlator at 664,882 against 260,000, `chp_acq` at
+  188,609 against 60,000, the IDU at 103,067 against 40,000, `chp_regs` at 25,071 and `chp_dma` at
+  25,070 against 15,000 each (`doc/physical.rst`). One correlator slice gives 36,307 cells in
+  `make synth_unit UNIT=chp_corr_slice` against about 20,000. Three attempts were made on the
+  correlator slice, two on the IDU, the FFT, the register file, the DMA and the sequencer (now within
+  its budget). A second attempt at the FFT (delay lines of 32 to 128 samples in macros, Booth
+  multipliers) reached 62,930 cells in `make fft_area`; it was taken out again after
+  `acq_soft_reset` failed on a spectrum write queue overflow in the merged tree, and the cause was
+  not isolated.
+- `make synth` on the tree at the start of this release missed setup at the slow corner by 29.74 ns
+  on 7,197 endpoints, all in the correlator's collector, where the round-robin pick drove the
+  select of 48 dump registers of 512 bits in the take cycle. The collector now copies the taken dump
+  one cycle later through a registered one-hot select. The second `make synth`, on the tree with that
+  fix, met setup at every endpoint after `repair_design` without wires (worst slack +0.43 ns, in the IDU's
+  shared multiplier), so placement must still confirm the margin. Its Yosys step took 1 h 18 min 58 s on a machine shared with a test
+  run (2,268 CPU seconds, against 52 min 22 s for the first run), over the hour the architecture
+  allows for this run. There is no layout.
 - The flow's memory check is met by splitting every read-only indexed select (the FFT's twiddle
   tables) into multiplexers before the check; written arrays are still checked.
-- The correlator's configuration slots are in a slot RAM (96 × 340 bits, eleven 1P 256x32 macros),
-  but every slice keeps working copies in flops, 21,888 bits at full size against the
-  storage rule: the run settings of both slots and the start settings of one slot per channel. A
-  commit can switch two cycles after its arm, and a start can fall on the next sample, in all twelve
-  slices in the same cycle, which one read port cannot serve. The dump and latch registers (48 × 512
-  and 48 × 230 bits) are still flops, because every slice can hand over one of each in the same cycle.
+- Three correlator arrays stay in flops against the plan's storage rule: the dump registers
+  (48 × 512 bits), the latch registers (48 × 230) and the slices' working copies of the slot RAM
+  (21,888 bits at full size). Every slice processes the same slot index in a cycle, so twelve dumps,
+  twelve latches or twelve reads of the run settings can fall in one cycle, and each RAM arrangement
+  that provides that bandwidth costs more area than the flops (`doc/correlator.rst`, Storage, with
+  the figures). The configuration slots themselves are in a slot RAM (96 × 340 bits).
 - The register file keeps 46 bits of commit state a channel in a flop array (18,157 of its 24,878
   cells), because up to 18 channels can be updated in one cycle and a RAM word read and written once
   a cycle would move the completion of a commit (`doc/physical.rst`).
@@ -252,9 +254,9 @@ Known weaknesses:
   the ports, because the host's write of word 57 is refused (`top_nh_phase_host`) and an NH20 search
   decides only phases 0 to 19.
 - An abort restores the configuration the channel stopped on with one extra copy, so every abort
-  takes a turn of the copy engine. Restores that wait for the engine together are lost (see Known
-  issues). The abort of a paired master restores the slave too, and a slave aborted alone gets no
-  restore, as the configuration document specifies (`top_abort_pair`, `top_abort_slave`).
+  takes a turn of the copy engine. The abort of a paired master restores the slave too, and a slave
+  aborted alone gets no restore, as the configuration document specifies (`top_abort_pair`,
+  `top_abort_slave`).
 - The loop engine reads a job's spacing and stage override one or two cycles before its decode, so a
   configuration write in that window applies one job later; no test aims at it.
 - Saturation of an amplitude histogram bin is not tested. A bin needs 2^31 ticks (105 s of signal)
