@@ -1277,16 +1277,12 @@ table and the file name the same points.
 Results
 ~~~~~~~
 
-The figures below come from one ``make coverage`` over the data of 156 of the 181 tests. The suite
-was run with coverage once, in parts, on the shared machine, and the run was cut short before 25
-tests had run: 22 of ``tb_top_small`` and ``tb_cascade_small`` (cover points only) and three longer
-tests with line points (``acq_full_size``, ``cascade_load48`` and ``track_dual_closed_loop``), so
-``make coverage`` failed on their missing data files. Every unit reached 90 % of its lines and branches without them. The five cover
-points that were never hit are listed in ``dv/known_issues.txt`` with their reasons.
-``abort_with_dump_waiting`` and ``reset_during_dump`` were not reached by the tests aimed at them
-(``top_abort_queued`` and ``top_reset_midtraffic``, which ran), ``blanking_during_capture`` and
-``snapshot_refused_seen`` are reached by no top-level test, and no test is known to reach
-``reset_during_memory_write``.
+The figures below come from one ``make coverage`` after a whole ``make test`` of 193 tests. The
+29 tests of ``tb_top_small`` and the 3 of ``tb_cascade_small`` count cover points only, and
+``top_abort_all``, a listed known issue, left no data. The three cover points that were never hit
+are listed in ``dv/known_issues.txt`` with their reasons: ``abort_with_dump_waiting`` is not reached
+by ``top_abort_queued``, and ``blanking_during_capture`` and ``snapshot_refused_seen`` are reached by
+no top-level test.
 
 .. list-table:: Lines and branches hit (``make coverage``)
    :header-rows: 1
@@ -1304,11 +1300,11 @@ points that were never hit are listed in ``dv/known_issues.txt`` with their reas
      - 65/65 (100.0 %)
      - 84/84 (100.0 %)
    * - ``corr``
-     - 685/685 (100.0 %)
-     - 834/839 (99.4 %)
+     - 707/707 (100.0 %)
+     - 855/860 (99.4 %)
    * - ``dma``
-     - 412/424 (97.2 %)
-     - 508/525 (96.8 %)
+     - 427/439 (97.3 %)
+     - 527/544 (96.9 %)
    * - ``fe``
      - 286/290 (98.6 %)
      - 336/345 (97.4 %)
@@ -1316,26 +1312,26 @@ points that were never hit are listed in ``dv/known_issues.txt`` with their reas
      - 451/452 (99.8 %)
      - 556/559 (99.5 %)
    * - ``idu``
-     - 1217/1224 (99.4 %)
-     - 1371/1401 (97.9 %)
+     - 1214/1221 (99.4 %)
+     - 1366/1396 (97.9 %)
    * - ``loop``
      - 1395/1455 (95.9 %)
      - 1559/1626 (95.9 %)
    * - ``regs``
-     - 583/599 (97.3 %)
-     - 738/757 (97.5 %)
+     - 588/604 (97.4 %)
+     - 744/763 (97.5 %)
    * - ``seq``
-     - 798/809 (98.6 %)
-     - 923/937 (98.5 %)
+     - 801/809 (99.0 %)
+     - 926/937 (98.8 %)
    * - ``snapshot``
-     - 218/223 (97.8 %)
-     - 260/269 (96.7 %)
+     - 220/223 (98.7 %)
+     - 262/269 (97.4 %)
    * - ``timebase``
      - 231/231 (100.0 %)
      - 271/271 (100.0 %)
    * - Total
-     - 7572/7729 (98.0 %)
-     - 8853/9079 (97.5 %)
+     - 7616/7768 (98.0 %)
+     - 8899/9120 (97.6 %)
 
 .. list-table:: Cover points hit (``make coverage``)
    :header-rows: 1
@@ -1343,39 +1339,39 @@ points that were never hit are listed in ``dv/known_issues.txt`` with their reas
    * - Cover point
      - Hits
    * - ``commit_on_nh20_boundary``
-     - 1
+     - 23
    * - ``latch_chip_rollover``
      - 8
    * - ``latch_code_epoch``
      - 8
    * - ``two_channels_one_code``
-     - 2,184
+     - 4,279
    * - ``blanking_during_capture``
      - 0
    * - ``abort_with_dump_waiting``
      - 0
    * - ``every_channel_dumps_on_one_sample``
-     - 2, counted by an earlier form of the point that needed one more dump after the run. The
-       current form, which counts the last dump of the run, has not been run
+     - 42
    * - ``dump_backpressure``
-     - 64,833
+     - 119,355
    * - ``record_refused_by_dma``
-     - 292
+     - 356
    * - ``memory_write_error``
-     - 2
+     - 7
    * - ``start_refused``
      - 1
    * - ``retask_armed``
-     - 4
+     - 7
    * - ``pair_armed``
-     - 11
+     - 15
    * - ``abort_done_seen``
-     - 11
+     - 18
    * - ``snapshot_refused_seen``
      - 0
    * - ``register_write_read_one_address``
      - 8
    * - ``reset_during_dump``
-     - 0
+     - 2
    * - ``reset_during_memory_write``
-     - 0
+     - 2
+

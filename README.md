@@ -84,26 +84,26 @@ runs one row per core, then recompiles only the parts of a unit testbench that i
 touches, once a build of that testbench without coverage is in the cache. The builds of `make test`
 carry coverage and so no longer fill the cache for `make mutants`. Pass `--exact` to select tests by their whole name instead of a prefix.
 
-The CI run (`make lint elab test coverage formal mutants`) is meant to finish in half an hour, and it does
-not yet. The CPU seconds below were measured on a shared 8-core machine, and without coverage they add
-up to about 14,200. On two such cores that is about 118 minutes, close to the 120-minute limit of a CI
-run. Coverage adds to it. In the one run with coverage (149 tests of the testbenches with line
-points; the cover points alone cost about 10 % on five tests of `tb_top_small`), the top-level tests took 60 % and the unit tests 70 % more CPU time than in
-`dv/test_seconds.txt`, and the first 18 builds took 11 % longer. Scaled to the 3,420 CPU seconds of all
-tests with line points, that is about 2,200 more for the tests and 500 for the builds, which takes the
-estimate on two cores to about 140 minutes, over the limit, and the cover points of `tb_top_small`
-and `tb_cascade_small` add about 360 more. No run of `.ci/run` on a 2-core machine
-has checked it.
+The CI run (`make lint elab test coverage formal mutants`) is meant to finish in half an hour, and it
+does not yet. The CPU seconds below were measured on a shared 8-core machine. The last whole run of
+`make test`, with coverage, took 3,975 CPU seconds of builds and 10,570 of tests for 193 tests, where
+the same suite without coverage had taken about 4,540 and 7,027 for 181 tests. Line points make a
+test run 60 to 70 % longer, and a testbench whose listed tests cost more than 1,000 CPU seconds
+counts cover points only for that reason (`tb_top_small` and `tb_cascade_small` at present). With
+lint, elaboration, the proofs and the mutants the run comes to about 18,500 CPU seconds. The CI run
+of the tree before coverage and the proofs, about 14,200 CPU seconds, took 32 minutes of wall time,
+so this run is expected to take about 40 minutes on the same machine. On a machine with two such
+cores it would take about 150 minutes, over the 120-minute limit of a CI run.
 
 | Phase | CPU seconds | Measured with |
 | --- | --- | --- |
 | Lint | 40 | `make lint` |
 | Elaboration | 91 | `make elab` |
-| 33 testbench builds | 4,540 at `-O1` with a few cache hits; the fourteen testbenches now built at `-O0` took 1,730 of it, and 615 at `-O0` | `make test` |
-| 181 tests | 7,027 | `make test` |
-| 40 mutant rows | 3,384 (18 minutes at four rows at a time on a fresh clone, with an empty compiler cache) | `make mutants` |
-| Coverage instrumentation | about 2,700 more (estimate above) | `make test` |
+| 33 testbench builds, with coverage | 3,975, with some compiler cache hits | `make test` |
+| 193 tests, with coverage | 10,570 | `make test` |
 | Coverage merge and report | 11 for 149 data files | `make coverage` |
+| Five proofs at three jobs | about 250 (1 min 50 s to 3 min of wall time) | `make formal` |
+| 40 mutant rows | 3,384 (18 minutes at four rows at a time on a fresh clone, with an empty compiler cache) | `make mutants` |
 
 ## Measured results
 
@@ -137,8 +137,8 @@ Each figure names the make target that measured it. Targets are the requirements
 | Correlator invariants at one slice (`chp_corr`, four channels) | proved | all three proved unbounded (four tasks) | `make formal` |
 | Snapshot memory with one owner at a time, freed by the owner's soft reset (`chp_snapshot`, 20 samples) | proved | proved unbounded; the whole target in 1 min 50 s on a loaded machine | `make formal` |
 | Mutants, one-line faults drawn across the units | every one killed, at most two waived | 40 rows: 37 killed, 2 waived as equivalent (rows 25 and 43) and 1 equivalent beyond the two waivers, listed as a known issue (row 49), in a full run on a fresh clone of this tree | `make mutants` |
-| RTL line and branch points hit, over `rtl/` (156 of 181 tests; see Known issues) | 90 % in every unit and in total | 98.0 % of lines and 97.5 % of branches in total, every unit at 95.9 % or more | `make coverage` |
-| Cover points of the test plan (`doc/verification.rst`) hit | every one of 18 | 13 of 18, the other 5 listed as known issues | `make coverage` |
+| RTL line and branch points hit, over `rtl/` (every test but the 32 of `tb_top_small` and `tb_cascade_small`, which count cover points only) | 90 % in every unit and in total | 98.0 % of lines and 97.6 % of branches in total, every unit at 95.9 % or more (`loop` lowest) | `make coverage` |
+| Cover points of the test plan (`doc/verification.rst`) hit | every one of 18 | 15 of 18, the other 3 listed as known issues | `make coverage` |
 | Standard cells of the FFT alone (`chp_acq_fft`), 32,768 points | 25,000 (its share of 60,000 for `chp_acq`) | 85,949 | `make fft_area` |
 | Yosys time of the full-size synthesis (`chp_l5_top`, 12 slices) | 1 h | 52 min 22 s at the start of this release; 1 h 18 min 58 s on the final correlator, with 2,268 CPU seconds on four cores that a test run shared | `make synth` |
 | Setup at the slow corner after `repair_design`, without wires, full size | no negative slack | met at every endpoint, worst slack +0.43 ns (IDU shared multiplier); −29.74 ns on 7,197 collector endpoints before the collector's fix | `make synth` |
@@ -173,14 +173,12 @@ One test is listed in `dv/known_issues.txt`, where it fails without failing CI:
   loop engine or the DMA acknowledges an abort too early, or the scoreboard sees the records late, is
   not yet known.
 
-The list also holds five cover points that no run has hit, which `make coverage` reports without
+The list also holds three cover points that no run has hit, which `make coverage` reports without
 failing:
 
-- The coverage figures come from one run of 156 of the 181 tests. 22 tests of `tb_top_small` and
-  `tb_cascade_small` and three longer tests did not run with coverage, so `make coverage` failed on
-  their missing data files. `abort_with_dump_waiting` and `reset_during_dump` were not reached by
-  `top_abort_queued` and `top_reset_midtraffic`, `blanking_during_capture` and `snapshot_refused_seen`
-  are reached by no top-level test, and no test is known to reach `reset_during_memory_write`.
+- `abort_with_dump_waiting` is not reached by `top_abort_queued`, and `blanking_during_capture` and
+  `snapshot_refused_seen` are reached by no top-level test (`acq_refused` reaches the last on the
+  acquisition engine's own testbench, which has no `chp_core` for the cover points to bind to).
 
 It also holds one mutant row, which is reported by `make mutants` without failing it:
 
@@ -282,7 +280,3 @@ Known weaknesses:
   discriminators, and the lock detectors are smoothed variants of the standard ones (see
   `doc/tracking.rst`).
 - The code table in `dv/tests/cases` holds PRN 1 to 10 only.
-- `make formal` passes but is not part of CI yet.
-- `make formal` fails: "dumps stay in order and each is consumed before the next" ends undecided (pdr
-  time-out at frame 156), so it is checked only by the concurrent assertions in simulation. It was
-  not re-run after the slice changes. `make formal` is not part of CI yet.
