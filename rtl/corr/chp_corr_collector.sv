@@ -54,7 +54,7 @@ module chp_corr_collector
   // One dump every three cycles is far above what the integration unit takes.
   assign take = found && !out_valid && !copy_valid;
 
-  // Find the dumps arriving this cycle and those that get a register, which is free or being taken
+  // Find the dumps arriving this cycle and those that get a register, which must be free
   always_comb begin
     for (int slice = 0; slice < NumSlices; slice++) begin
       for (int slot = 0; slot < SlotsPerSlice; slot++) begin
