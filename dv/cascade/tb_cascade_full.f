@@ -20,6 +20,7 @@ dv/loop/loop_fp_ref_pkg.sv
 dv/loop/loop_model_pkg.sv
 +incdir+dv/toptrack
 dv/toptrack/chp_track_tests.sv
++incdir+dv/top
 +incdir+dv/cascade
 dv/cascade/tb_cascade.sv
 dv/cascade/tb_cascade_full.sv

@@ -17,4 +17,5 @@ dv/model/ref_track_nco_pkg.sv
 dv/model/ref_dma_pkg.sv
 dv/model/ref_fe_pkg.sv
 dv/top/chp_top_tests.sv
++incdir+dv/top
 dv/netlist/tb_netlist_top.sv

@@ -7,4 +7,5 @@ dv/env/chp_tb_axil_if.sv
 dv/env/chp_tb_axi_if.sv
 dv/env/chp_tb_control_if.sv
 dv/env/chp_env_pkg.sv
++incdir+dv/top
 dv/seq/tb_top_seq.sv
