@@ -1183,9 +1183,9 @@ module tb_cascade
     env = new(antenna0, null, lite, master, control, NumChannels);
     dma = new(env);
     env.subscribe(dma);
-    dma.start();
-    env.start();
     $assertoff;
+    env.start();
+    dma.start();
     env.hardware_reset(chp_random::range(4, 40));
     $asserton;
     env.wait_init_done();

@@ -183,10 +183,13 @@ class chp_env;
     subscribers.push_back(subscriber);
   endfunction
 
-  function void start();
+  // Start the models at the clock's first rising edge. A falling edge at time 0 is seen or missed
+  // depending on the order of the initial blocks, while a rising edge never falls at time 0.
+  task automatic start();
+    @(posedge control.clk);
     fe.start();
     memory.start();
-  endfunction
+  endtask
 
   // Cycle counter and watchdog, advanced by the harness at every clock edge
   function void next_cycle();

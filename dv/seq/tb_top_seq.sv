@@ -106,8 +106,8 @@ module tb_top_seq
     int expected_causes[$];
 
     env = new(antenna0, null, lite, master, control, NumChannels);
-    env.start();
     $assertoff;
+    env.start();
     env.hardware_reset(chp_random::range(4, 40));
     $asserton;
     env.wait_init_done();

@@ -75,11 +75,11 @@ initial begin
   end
   chp_report::info("harness", $sformatf("test %s, %0d antennas, %0d channels", test_name, NumAntennas,
                                         NumChannels));
-  env.start();
 
   // Flops start random and the synchronized reset needs a few edges to reach them, so the bound
   // checkers are enabled when the first reset ends
   $assertoff;
+  env.start();
   env.hardware_reset(chp_random::range(4, 40));
   $asserton;
   chp_top_tests::run(env, test_name, found);
