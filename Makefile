@@ -3,7 +3,7 @@
 BUILDS := chp_l5_top chp_l5_dual_top
 TESTS ?=
 
-.PHONY: all lint elab test coverage jitter mutants formal clean fft_area acq_search
+.PHONY: all lint elab test regress coverage jitter mutants formal clean fft_area acq_search
 
 all: lint elab test
 
@@ -31,13 +31,18 @@ test:
 	python3 scripts/check_regs_header.py
 	python3 scripts/run_tests.py --coverage $(TESTS)
 
+# Every test of make test and the regression tests of dv/*/regress.txt, outside CI and without coverage
+regress:
+	python3 scripts/check_regs_header.py
+	python3 scripts/run_tests.py --regress $(TESTS)
+
 # Merge the coverage files of the last make test, failing below 90 % or on a cover point never hit
 coverage:
 	python3 scripts/coverage.py
 
 # Loop engine acceptance: realized bandwidth and phase jitter at 36 and 31 dB-Hz
 jitter:
-	python3 scripts/run_tests.py loop_jitter
+	python3 scripts/run_tests.py --regress --exact loop_jitter
 	@grep -h "^FIGURE" build/sim/tb_loop/loop_jitter.log
 
 mutants:

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Build and run the simulation tests listed in dv/*/tests.txt with Verilator."""
+"""Build and run the simulation tests listed in dv/*/tests.txt, and dv/*/regress.txt on request, with Verilator."""
 
 import argparse
 import glob
@@ -45,9 +45,13 @@ QUICK_SHARE = 0.25
 DEFAULT_SECONDS = 60.0
 
 
-def read_tests(selected, exact=False):
+# Tests of make test from dv/*/tests.txt, and with regress those of dv/*/regress.txt as well
+def read_tests(selected, exact=False, regress=False):
     tests = []
-    for path in sorted(glob.glob(os.path.join(ROOT, "dv", "*", "tests.txt"))):
+    paths = glob.glob(os.path.join(ROOT, "dv", "*", "tests.txt"))
+    if regress:
+        paths += glob.glob(os.path.join(ROOT, "dv", "*", "regress.txt"))
+    for path in sorted(paths):
         with open(path) as handle:
             for number, line in enumerate(handle, 1):
                 line = line.split("#", 1)[0].strip()
@@ -335,6 +339,8 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("tests", nargs="*", help="name prefixes to run")
     parser.add_argument("--exact", action="store_true", help="take the names as whole test names")
+    parser.add_argument("--regress", action="store_true",
+                        help="add the regression tests of dv/*/regress.txt to those of dv/*/tests.txt")
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--coverage", action="store_true",
                         help="build with line and cover-property coverage, one data file a test")
@@ -343,8 +349,10 @@ def main():
     parser.add_argument("--timeout", type=int, default=3600)
     options = parser.parse_args()
 
-    tests = read_tests(options.tests, options.exact)
+    tests = read_tests(options.tests, options.exact, options.regress)
     if not tests:
+        if not options.regress and read_tests(options.tests, options.exact, regress=True):
+            sys.exit("no tests selected; the names are regression tests, so add --regress")
         sys.exit("no tests selected")
 
     # Start a whole run with no coverage files of older runs
