@@ -206,6 +206,7 @@ module tb_cascade
   localparam real TrackPeriodS = 20.0e-3;
   localparam real DumpWaitS = 1.0e-3;
   localparam int TrackLongPackets = 3;
+  int track_long_packets = TrackLongPackets;
 
   // Handoff budget of the loop document, for answers to search results
   localparam real CodeBudgetChips = 0.25;
@@ -930,8 +931,8 @@ module tb_cascade
                                             channels[k], fp32_to_real(track.loop.channels[channels[k]].w),
                                             fp32_to_real(track.loop.channels[channels[k]].a)));
     end
-    for (int ms = 0; ms < 85 && !(long_packets_sent(channels[0]) >= TrackLongPackets
-                                  && long_packets_sent(channels[1]) >= TrackLongPackets); ms++) begin
+    for (int ms = 0; ms < 85 && !(long_packets_sent(channels[0]) >= track_long_packets
+                                  && long_packets_sent(channels[1]) >= track_long_packets); ms++) begin
       wait_ms(1);
     end
     wait_ms(1);
@@ -969,8 +970,8 @@ module tb_cascade
         end
         chp_report::info(test_name, $sformatf("channel %0d: %0d packets of 20 ms in generation %0d", channel,
                                               long_packets, (first + 4) % 256));
-        check(long_packets >= TrackLongPackets, $sformatf("channel %0d: %0d packets of the last generation, expected %0d",
-                                                          channel, long_packets, TrackLongPackets));
+        check(long_packets >= track_long_packets, $sformatf("channel %0d: %0d packets of the last generation, expected %0d",
+                                                            channel, long_packets, track_long_packets));
         check(packets_seen[channel].size() > 0 && packets_seen[channel][$].locks == 3'b111,
               $sformatf("channel %0d: last packet does not hold every lock", channel));
 
@@ -1246,6 +1247,11 @@ module tb_cascade
     if (!$value$plusargs("test=%s", test_name)) chp_report::fatal("harness", "no +test=<name> given");
     void'($value$plusargs("max_errors=%d", chp_report::max_errors));
     void'($value$plusargs("trace_channel=%d", trace_channel));
+
+    // Fewer 20 ms packets of the last tracking step on request, at least two so that a lock is checked
+    void'($value$plusargs("long_packets=%d", track_long_packets));
+    if (track_long_packets < 2) chp_report::fatal("harness", "+long_packets must be at least 2");
+
     env = new(antenna0, null, lite, master, control, NumChannels);
     dma = new(env);
     env.subscribe(dma);

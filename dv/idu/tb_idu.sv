@@ -534,12 +534,16 @@ module tb_idu #(
   // Noise alone through every stage's settings at the reset lock settings. No run may meet its
   // stage's lock requirement within the dwell.
   task automatic noise_lock_test();
-    $display("idu: noise-only runs, %0d dumps for each stage at the reset lock settings", RunDumps);
+    int noise_dumps = RunDumps;
+
+    // Take fewer dumps a stage on request, for a run that checks the path rather than the rate
+    void'($value$plusargs("noise_dumps=%d", noise_dumps));
+    $display("idu: noise-only runs, %0d dumps for each stage at the reset lock settings", noise_dumps);
     noise_sigma = PromptNoise;
     packet_ready_percent = 90;
     for (int stage = 0; stage < RunStages; stage++) begin
       int runs;
-      runs = RunDumps / RunDwells[stage];
+      runs = noise_dumps / RunDwells[stage];
       for (int first = 0; first < runs; first += NumChannels) begin
         int count;
         count = (runs - first < NumChannels) ? runs - first : NumChannels;
@@ -575,7 +579,7 @@ module tb_idu #(
                run_searches[stage]);
       $display("FIGURE false_lock %s: %0d of %0d noise-only runs met the stage's lock requirement within %0d ms",
                RunNames[stage], run_false[stage], run_count[stage], RunDwells[stage]);
-      if (run_dumps[stage] < RunDumps) fail($sformatf("%s: only %0d dumps", RunNames[stage], run_dumps[stage]));
+      if (run_dumps[stage] < noise_dumps) fail($sformatf("%s: only %0d dumps", RunNames[stage], run_dumps[stage]));
       if (run_false[stage] != 0) begin
         fail($sformatf("%s: %0d noise-only runs met the lock requirement", RunNames[stage],
                        run_false[stage]));

@@ -219,21 +219,25 @@ task automatic measure_jitter(real cn0_db, output real measured, output real for
   real square_sum;
   real period;
   real disc_sum;
+  int unsigned updates = JitterUpdates;
+
+  // Take fewer updates on request, for a run that checks the path rather than the figure
+  void'($value$plusargs("jitter_updates=%d", updates));
   disc_sum = 0.0;
   period = DumpSeconds * IntervalMs;
   cn0 = 10.0 ** (cn0_db / 10.0);
   sigma = $sqrt(1.0 / (2.0 * DumpSeconds * cn0));
   reset_channel_model(0.7);
   square_sum = 0.0;
-  for (int k = 0; k < SettleUpdates + JitterUpdates; k++) begin
+  for (int k = 0; k < SettleUpdates + updates; k++) begin
     run_interval(sigma, mean_error, angle);
     if (k >= SettleUpdates) square_sum += (TwoPi * mean_error) * (TwoPi * mean_error);
     if (k >= SettleUpdates) disc_sum += (TwoPi * (angle - mean_error)) * (TwoPi * (angle - mean_error));
     close_loop(angle, angle);
     if (k % 500 == 0) $display("tb_loop: %0.0f dB-Hz, update %0d", cn0_db, k);
   end
-  measured = square_sum / real'(JitterUpdates);
-  $display("tb_loop: discriminator noise %0.6f rad^2, expected %0.6f", disc_sum / real'(JitterUpdates),
+  measured = square_sum / real'(updates);
+  $display("tb_loop: discriminator noise %0.6f rad^2, expected %0.6f", disc_sum / real'(updates),
            1.0 / (2.0 * period * cn0));
   formula = ProgrammedBandwidth / cn0 * (1.0 + 1.0 / (2.0 * period * cn0));
 endtask
