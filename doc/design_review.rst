@@ -8,7 +8,9 @@ row gives the failing case, its severity, the fix now in the design or the reaso
 test or run that covers it. A row whose cover reads "none yet", or whose test still fails, appears in
 the README's known-issues list.
 
-Tests are named as in ``dv/*/tests.txt`` and run by ``make test``.
+Tests are named as in ``dv/*/tests.txt``, which ``make test`` runs in CI, or in ``dv/*/regress.txt``,
+which only ``make regress`` runs. A regression test in the cover column is followed by the CI test that
+reaches the same case, marked "in CI".
 
 .. list-table::
    :header-rows: 1
@@ -26,7 +28,7 @@ Tests are named as in ``dv/*/tests.txt`` and run by ``make test``.
      - Every field has one owner. A host commit copies host words from the shadow page, a sequencer commit
        copies only the sequencer's words, and every commit first copies the active slot into the pending
        one.
-     - ``regs_commit`` commits from the sequencer between two host writes and checks the published words, then a host commit that keeps the sequencer's stage. ``seq_regs_commit`` repeats the case with the channel sequencer's own commit path and handoff starts. ``cascade_track`` takes channels through the sequencer's commits at the top level with real signal, from handoff to tracking.
+     - ``regs_commit`` commits from the sequencer between two host writes and checks the published words, then a host commit that keeps the sequencer's stage. ``seq_regs_commit`` repeats the case with the channel sequencer's own commit path and handoff starts. ``cascade_track`` (in CI ``cascade_track_short``) takes channels through the sequencer's commits at the top level with real signal, from handoff to tracking.
    * - DR-02
      - Completion waited for the first loop job of the new generation, which never comes for a paired
        slave, an aborted channel or an idle channel, so the commit stayed pending for ever.
@@ -47,7 +49,7 @@ Tests are named as in ``dv/*/tests.txt`` and run by ``make test``.
      - high
      - Master and slave are one commit unit, slave dumps carry the master's generation, and correlator
        commits to a slave alone are refused.
-     - ``top_dual_pair_retask``, ``corr_dual_pairs``, ``regs_pair``, ``heading_pairs`` (pair records of a retasked master against the model and the signal)
+     - ``top_dual_pair_retask``, ``corr_dual_pairs``, ``regs_pair``, ``heading_pairs`` (pair records of a retasked master against the model and the signal; in CI ``heading_pair_move``)
    * - DR-05
      - After reset the shadow SRAM held garbage that a commit copied into the slice, and a first loop job
        read unwritten state.
@@ -62,13 +64,14 @@ Tests are named as in ``dv/*/tests.txt`` and run by ``make test``.
      - high
      - A refine job searches two bins at ±250 Hz around the best peak, peaks carry neighbouring lag
        powers, and the handoff interpolates both, with integer whole-chip propagation.
-     - ``loop_handoff`` (handoff program bit-exact against its reference, and its error against the true code phase and Doppler over 400 random cases including 240 Hz off the bin centre, worst 0.131 chip and 0.69 Hz), ``acq_search`` and ``acq_request`` (refine bins and neighbour lag powers). ``cascade_track`` hands off at the top level from a search result 240 Hz off the bin centre and pulls in. That result is built from the satellite's truth, so the FFT search itself is not part of that run.
+     - ``loop_handoff`` (handoff program bit-exact against its reference, and its error against the true code phase and Doppler over 400 random cases including 240 Hz off the bin centre, worst 0.131 chip and 0.69 Hz), ``acq_search`` and ``acq_request`` (refine bins and neighbour lag powers). ``cascade_track`` (in CI ``cascade_track_short``) hands off at the top level from a search result 240 Hz off the bin centre and pulls in. That result is built from the satellite's truth, so the FFT search itself is not part of that run.
    * - DR-07
      - Gains carried over from the analog loop realize 16 to 20 Hz for a programmed 10 Hz at BnT = 0.2.
      - high
      - Gains are defined in discrete time for the actual coherent length including the wait for the next
        dump boundary.
-     - ``loop_jitter`` (``make jitter``): 10.035 Hz realized for 10 Hz, then the jitter at 36 and 31 dB-Hz
+     - ``loop_jitter`` (``make jitter``): 10.035 Hz realized for 10 Hz, then the jitter at 36 and 31 dB-Hz.
+       In CI ``loop_jitter_short`` measures the realized bandwidth in the same way.
    * - DR-08
      - ``|r|²`` of a 16-bit complex value reaches 2^31, so a strong peak wrapped the 32-bit sum.
      - high
@@ -117,7 +120,7 @@ Tests are named as in ``dv/*/tests.txt`` and run by ``make test``.
      - high
      - From acceptance until its copy ends, host writes to the channel's page are refused with SLVERR and a
        sticky status bit.
-     - ``regs_commit`` (write refused with SLVERR, the queued copy carries its own values), ``top_commit_running`` (page lock at the top level)
+     - ``regs_commit`` (write refused with SLVERR, the queued copy carries its own values), ``top_commit_running`` (page lock at the top level; in CI ``regs_commit``)
    * - SR-4
      - With two samples per chip, early and late taps 1/8 chip either side of prompt select the same chips
        near zero Doppler, so the DLL error is zero over a quarter chip.
@@ -232,8 +235,10 @@ Tests are named as in ``dv/*/tests.txt`` and run by ``make test``.
        two-quadrant frequency error is doubled, the phase detector is held clear in coarse mode, and
        the reset lock and NH20 search settings are set with a stated margin (tracking document).
      - ``idu_noise_locks`` (100,000 noise-only dumps through each stage's settings, no false stage lock
-       within its dwell), ``idu_signal_locks`` (31 dB-Hz per component locks within the dwell),
-       ``cascade_satellite_off``
+       within its dwell; in CI ``idu_noise_locks_short`` with 10,000), ``idu_signal_locks`` (31 dB-Hz
+       per component locks within the dwell), ``cascade_satellite_off`` (noise-only NH20 search at the top
+       level; in CI ``idu_noise_locks_short`` reaches the case, and ``cascade_nh20_timeout`` crosses the
+       same stages to manual)
    * - TR-9
      - The stage words carried no loop gains, so the 1 ms pull-in and the 20 ms pilot PLL shared one set
        of gains.
@@ -241,7 +246,7 @@ Tests are named as in ``dv/*/tests.txt`` and run by ``make test``.
      - Bits 27:26 of the stage word select the page's gains or one of three global gain sets of the loop
        engine, and every stage register carries them.
      - ``loop_gain_sets``, ``seq_gain_sets``, ``cascade_track`` (a 1 ms pull-in on its own set, then a
-       10 Hz PLL at 20 ms reaching all three locks)
+       10 Hz PLL at 20 ms reaching all three locks; in CI ``cascade_track_short``)
    * - TR-10
      - A configuration write into the slot of a loop job in progress could reach the job between its
        reads of the slot, so one job ran on two configurations.
@@ -265,7 +270,7 @@ Tests are named as in ``dv/*/tests.txt`` and run by ``make test``.
      - medium
      - A sequencer commit is held only when it can change the coherent lengths, and the reset
        ``SeqStartLead`` is 45 ms, which covers the computed worst wait of 41 ms.
-     - ``seq_directed`` (which commits are held), ``cascade_track`` (first tracking dump within two code
+     - ``seq_directed`` (which commits are held), ``cascade_track`` (in CI ``cascade_track_short``, first tracking dump within two code
        periods of the NH20 decision). The worst wait of 41 ms is computed in the sequencer document and
        is not reached by a test at the reset start lead.
    * - TR-13

@@ -41,8 +41,8 @@ Testbench structure
    * - ``dv/tests/cases/l5_code_phase_assignments.txt``
      - XB initial states of PRN 1 to 10 (IS-GPS-705, Table 3-Ia), shared with the correlator tests
 
-You select a test with ``+test=<name>``. The tests are listed in ``dv/top/tests.txt`` and run with
-``python3 scripts/run_tests.py top_``.
+You select a test with ``+test=<name>``. The tests are listed in ``dv/top/tests.txt`` and
+``dv/top/regress.txt`` and run with ``python3 scripts/run_tests.py --regress top_``.
 
 The monitors sample every core interface at the clock edge and hand each transfer (a tick, a dump
 or latch on its handshake, a configuration access, an arm, switch or abort) to every subscriber.
@@ -331,7 +331,7 @@ correlator model above.
    * - ``dv/toptrack/chp_dma_scoreboard.svh``
      - Checker of the write master against the DMA model
    * - ``dv/toptrack/chp_track_tests.sv``
-     - The tracking and DMA tests, listed in ``dv/toptrack/tests.txt``
+     - The tracking and DMA tests, listed in ``dv/toptrack/tests.txt`` and ``dv/toptrack/regress.txt``
 
 Integration and discriminator model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -477,8 +477,8 @@ Tracking and DMA checks still missing
 Live retuning, heading, aborts and the front end
 ------------------------------------------------
 
-These tests are listed in ``dv/retune/tests.txt``, ``dv/heading/tests.txt``,
-``dv/frontend/tests.txt`` and ``dv/blanking/tests.txt`` and run in the harnesses with two slices
+These tests are listed in the ``tests.txt`` and ``regress.txt`` files of ``dv/retune``, ``dv/heading``,
+``dv/frontend`` and ``dv/blanking`` and run in the harnesses with two slices
 (``tb_top_small``, ``tb_top_dual_small`` and ``tb_acqtop``, eight channels). Every one of them also runs the correlator, tracking and DMA
 models of the sections above, so each dump, packet, rate write and record is checked as well.
 
@@ -624,7 +624,7 @@ Pairing channels 2 and 3 aborts slave 3 while it runs task 0, and its later dump
 task number, which is also 0. The tracking model follows the tracking document's abort rule and
 keeps them, because the rule drops only late dumps with ``slave`` clear.
 
-Figures of one run of each (``make test``):
+Figures of one run of each (``make regress``):
 
 .. list-table::
    :header-rows: 1
@@ -1176,7 +1176,7 @@ milliseconds old, so the handoff's propagation over half a second is left to ``l
 
 The last runs at the listed seeds gave the results below. Each test is limited to 0.2 s of signal.
 
-.. list-table:: Sequencer cascade tests (``make test``)
+.. list-table:: Sequencer cascade tests (``make regress``)
    :header-rows: 1
 
    * - Test
@@ -1187,6 +1187,12 @@ The last runs at the listed seeds gave the results below. Each test is limited t
      - Passed. Both channels entered step 1 with ``a`` at zero, and each of their three 20 ms packets
        held all three lock flags. 332 dumps and 206 packets and rate writes equal to the model, worst
        handoff error 0.126 chip and 0.68 Hz
+   * - ``cascade_track_short``
+     - 131 ms
+     - Passed. Both channels entered step 1, and the second of their two 20 ms packets held all three
+       lock flags. 252 dumps and 164 packets and rate writes equal to the model, worst handoff error
+       0.126 chip and 0.68 Hz. It hit ``commit_on_nh20_boundary``, ``two_channels_one_code``,
+       ``dump_backpressure`` and ``record_refused_by_dma``
    * - ``cascade_loss``
      - 165 ms
      - Passed. The causes were as listed above, the anchor lay 0.236 chip from the satellite's code
@@ -1204,7 +1210,7 @@ The last runs at the listed seeds gave the results below. Each test is limited t
 
 ``cascade_load48`` gave:
 
-.. list-table:: ``cascade_load48`` (``make test``)
+.. list-table:: ``cascade_load48`` (``make regress``)
    :header-rows: 1
 
    * - Item
@@ -1225,6 +1231,50 @@ The last runs at the listed seeds gave the results below. Each test is limited t
    * - Event records offered, written, dropped
      - 96, 49, 47
      - written + dropped = offered
+
+Test tiers
+----------
+
+The suite has two tiers. ``make test``, which CI runs, takes the tests of ``dv/*/tests.txt``.
+``make regress`` takes those and then the tests of ``dv/*/regress.txt``, which have the same format,
+and runs them without coverage. Both use one runner, so a test passes and a known issue is reported
+in the same way in either tier. ``scripts/run_tests.py --regress`` selects from both lists, and a name
+that only the regression list holds is refused without it.
+
+The CI tier holds every unit test, at least one top-level test of each feature and of each corner case
+of the requirements, every test that a row of ``dv/mutants.tsv`` names, and a test for every row of
+the design review. A test goes to the regression tier when it exists to measure a figure or a
+statistic, or when it is a longer form of a path that a CI test also crosses. It keeps its name and
+every check, and the README lists each one beside the CI tests that cross its path. Where a regression
+test had no such partner, a CI test runs the same testbench and checks with a plusarg that shortens
+the run:
+
+.. list-table::
+   :header-rows: 1
+
+   * - CI test
+     - Plusarg
+     - Regression test
+     - What the CI test still reaches
+   * - ``cascade_track_short``
+     - ``+long_packets=2`` (default 3)
+     - ``cascade_track``
+     - Every stage from handoff to tracking step 1, the NH20 decision, and a 20 ms packet with all
+       three locks after the first
+   * - ``idu_noise_locks_short``
+     - ``+noise_dumps=10000`` (default 100,000)
+     - ``idu_noise_locks``
+     - Noise-only runs through the settings of all four stages, none meeting its lock requirement
+       within the dwell
+   * - ``loop_jitter_short``
+     - ``+jitter_updates=400`` (default 3,000)
+     - ``loop_jitter``
+     - The realized bandwidth, the FLL pull-in, the jitter at 36 and 31 dB-Hz against the 1 dB limit
+       and the loop switches
+
+The shortened jitter and false-lock runs check the same limits on fewer samples, so their figures
+are less precise. A figure that a regression test measures names ``make regress`` or ``make jitter``
+as its run.
 
 Coverage
 --------

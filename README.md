@@ -57,9 +57,40 @@ make lint elab test coverage formal mutants
 `make lint` runs Verilator `-Wall` and slang on both builds, `make elab` reads both builds into Yosys and
 fails on a latch, a combinational loop, an undriven or a multiply driven net, and `make test` builds and
 runs every self-checking test listed in `dv/*/tests.txt` with assertions on and from random initial state.
+The list holds every unit test, at least one top-level test of each feature and of each of the
+requirements' corner cases, every test that a mutant row names, and a test for every row of the design
+review.
 `make mutants` applies each deliberate fault of `dv/mutants.tsv` to a copy of the tree under
 `build/mutants/` and runs the test named for it, which must fail. `make jitter` prints the loop
 engine's acceptance figures.
+
+`make regress`, which CI does not run, runs every test of `make test` and then the regression tests
+listed in `dv/*/regress.txt`, without coverage but with the same pass rule and known issues. A
+regression test is a run that measures a figure or a statistic, or a longer form of a path that a
+shorter CI test also crosses. It keeps its name and every check. You run `make regress` in full before
+a release, and after a change that reaches a unit that one of the tests below covers. To run single tests, give their names, for example `make regress TESTS="--exact loop_jitter"`,
+or pass `--regress` to `scripts/run_tests.py`. The CI tests that were cut from a regression test by a
+plusarg still reach what they check, for example lock in `cascade_track_short`.
+
+| Regression test | Kind | CI tests that cross the same path |
+| --- | --- | --- |
+| `loop_jitter` | bandwidth and jitter figures (`make jitter`) | `loop_jitter_short`, the same run with 400 updates a jitter point instead of 3,000 |
+| `idu_noise_locks` | false-lock statistic over 100,000 dumps a stage | `idu_noise_locks_short`, the same run with 10,000 dumps a stage |
+| `top_cn0_truth` | C/N0 statistic | `top_corr_open_loop` (open-loop dumps against the model) |
+| `timebase_epoch_1hz` | 1 Hz form of the epoch runs | `timebase_epoch_10hz`, `timebase_epoch_100hz` |
+| `cascade_track` | three 20 ms packets of the last tracking step | `cascade_track_short`, the same run ended after two |
+| `cascade_loss` | loss and two reacquisitions, 165 ms of signal | `cascade_track_short` and `cascade_nh20_timeout` at the top level; loss and reacquisition decisions in `seq_directed` and `seq_random` |
+| `cascade_satellite_off` | noise-only NH20 search | `cascade_nh20_timeout` (the same stages from handoff to manual), `idu_noise_locks_short` |
+| `cascade_load48` | 48 handoffs onto one sample | `track_load48` (48 channels in pull-in on one sample), `cascade_track_short` (handoffs) |
+| `track_closed_loop` | closed loop in the single build | `cascade_track_short` (FLL pull-in and PLL tracking against the tracking model) |
+| `track_dual_closed_loop` | closed loop in the dual build | `heading_pair_move` (FLL closed loop in the dual build against the tracking model), `cascade_track_short` (PLL) |
+| `track_epochs` | latches at 1, 10 and 100 Hz | `top_latch_rollover`, `retune_epoch_rate`, `retune_loop_switch` (latches against the model) |
+| `heading_pairs` | pair records | `heading_pair_move`, the same run with a pair moved to the other antennas |
+| `fe_conditioning_dme` | closed loop through a pulse burst | `acq_blank_capture` (capture through a burst), `fe_blanking_dual`, `fe_blank_dme` |
+| `retune_acquisition` | acquisition reprogrammed while tracking | `acq_blank_capture` (searches while a channel runs), `retune_prn` (untouched channels bit-identical) |
+| `top_commit_running` | commit on a running channel with the page lock | `regs_commit` (page lock), `retune_nh20_commit` (NH20 hold), `top_commit_idle` (refusal) |
+| `top_dual_pair` | pairing in the dual build | `top_dual_pair_commit`, `top_dual_pair_retask` |
+| `dma_backpressure`, `dma_error_midburst`, `dma_reset` | record DMA at the top level | `top_corr_saturation_traffic`, `top_nh_phase_host_traffic`, `top_export_records_error`, `dma_ring_full` and the `dma_unit_` tests |
 
 `make test` also collects coverage from the same runs, one data file a test in `build/coverage/data/`,
 and `make coverage` merges it with `verilator_coverage`. It reports the share of line and branch
