@@ -134,6 +134,14 @@ def planned_points():
     return written
 
 
+# True when a file holds a procedural block, function or task, the only places of line points
+def has_statements(path):
+    with open(os.path.join(ROOT, path)) as handle:
+        source = re.sub(r"/\*.*?\*/", "", handle.read(), flags=re.S)
+    source = re.sub(r"//[^\n]*", "", source)
+    return re.search(r"\b(always|always_comb|always_ff|always_latch|initial|final|function|task)\b", source) is not None
+
+
 def share(hit, total):
     return 100.0 * hit / total if total else 100.0
 
@@ -175,7 +183,7 @@ def main():
     files = {path: value for path, value in read_info(info).items() if path.startswith("rtl" + os.sep)}
 
     # Every RTL file must be compiled by a testbench with line points, unless the configuration file
-    # excludes it
+    # excludes it or the file holds no statement block, which Verilator would give no line point
     patterns, ranges = exclusions()
     drop_ranges(files, ranges)
     compiled = set()
@@ -184,6 +192,10 @@ def main():
     sources = sorted(relative(p) for p in glob.glob(os.path.join(ROOT, "rtl", "**", "*.sv"), recursive=True))
     unbuilt = [p for p in sources if p not in compiled
                and not any(fnmatch.fnmatch(p, pattern) for pattern in patterns)]
+    blockless = [p for p in unbuilt if not has_statements(p)]
+    for path in blockless:
+        print(f"coverage: {path} is built with cover points only and holds no statement block", flush=True)
+    unbuilt = [p for p in unbuilt if p not in blockless]
     if unbuilt:
         fail(f"RTL files that no testbench with line points builds: {', '.join(unbuilt)}")
     counted = [p for p in files if any(fnmatch.fnmatch(p, pattern) for pattern in patterns)]

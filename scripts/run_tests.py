@@ -4,6 +4,7 @@
 import argparse
 import glob
 import os
+import re
 import shutil
 import shlex
 import subprocess
@@ -33,13 +34,26 @@ COVERAGE_FLAGS = {
 COVER_POINTS = os.path.join(ROOT, "dv", "coverage", "chp_cover_points.sv")
 CORE_FILE = "rtl/top/chp_core.sv"
 
-# A testbench whose listed tests cost more than this in CPU seconds counts cover points only, because
-# line points make a top-level test run up to twice as long
-COVERAGE_LIMIT = 1000.0
+# Testbenches built with line and branch points. Every other testbench counts cover points only,
+# because line points double the build of a top-level testbench and make its tests run up to twice as
+# long, while the unit testbenches and one top-level testbench of each build reach 90 % in every unit.
+LINE_COVERAGE = {
+    "tb_acq", "tb_acq_full", "tb_acq_shallow", "tb_chp_fe", "tb_chp_fe_dual", "tb_chp_fifo", "tb_chp_ram",
+    "tb_chp_timebase", "tb_corr_array", "tb_corr_code", "tb_corr_dual", "tb_dma", "tb_fec", "tb_fft",
+    "tb_idu", "tb_idu_cordic", "tb_idu_single", "tb_loop", "tb_loop_fp", "tb_ref_viterbi", "tb_regs",
+    "tb_regs_single", "tb_seq", "tb_seq_regs", "tb_top_seq",
+}
 
-# A testbench whose listed tests together cost less than this share of its build is compiled at
-# -O0, which builds two to four times faster and runs those short tests a few times slower
-QUICK_SHARE = 0.25
+# Testbenches compiled at -O0 throughout. -O0 builds two to four times faster but runs a test five
+# to ten times slower, so it pays only where the tests are short beside the build.
+QUICK_BUILDS = {
+    "tb_acq_shallow", "tb_chp_fe_dual", "tb_chp_fifo", "tb_chp_ram", "tb_fft", "tb_idu_cordic",
+    "tb_idu_single", "tb_ref_viterbi", "tb_regs", "tb_regs_single", "tb_seq", "tb_seq_regs",
+}
+
+# First line of a test's log that makes its verdict a failure: an error line of a testbench, whose
+# counter then fails the test at its end, a verdict of failure, or a Verilator error or fatal
+FIRST_ERROR = re.compile(r"^\s*(\[[^\]]*\]\s*)?(ERROR\b|TEST FAILED)|^%(Error|Fatal)")
 
 # Cost of a test or build missing from the seconds table
 DEFAULT_SECONDS = 60.0
@@ -89,25 +103,34 @@ def read_seconds():
     return seconds
 
 
-# Run a command to its end or the time limit, returning its exit code (or "timeout") and CPU seconds
-def execute(cmd, log, timeout=None, env=None):
+# Run a command to its end or the time limit, returning its exit code (or "timeout") and CPU seconds.
+# With stop_at_error, a command whose log shows an error line is stopped there with the code "error".
+def execute(cmd, log, timeout=None, env=None, stop_at_error=False):
     deadline = None if timeout is None else time.time() + timeout
-    timed_out = False
-    with open(log, "w") as handle:
+    stopped = None
+    with open(log, "w") as handle, open(log, errors="replace") as reader:
         process = subprocess.Popen(cmd, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT, env=env)
+        partial = ""
         while True:
             pid, status, usage = os.wait4(process.pid, os.WNOHANG)
             if pid:
                 break
+            if stop_at_error:
+                # Read whole lines only, keeping a line still being written for the next pass
+                lines = (partial + reader.read()).split("\n")
+                partial = lines.pop()
+                if any(FIRST_ERROR.match(line) for line in lines):
+                    stopped = "error"
             if deadline is not None and time.time() > deadline:
+                stopped = "timeout"
+            if stopped:
                 process.kill()
                 _, status, usage = os.wait4(process.pid, 0)
-                timed_out = True
                 break
             time.sleep(0.1)
     # Tell the process object that it was reaped here, through wait4 for its CPU time
     process.returncode = os.waitstatus_to_exitcode(status)
-    return "timeout" if timed_out else process.returncode, usage.ru_utime + usage.ru_stime
+    return stopped or process.returncode, usage.ru_utime + usage.ru_stime
 
 
 def build_env():
@@ -120,13 +143,9 @@ def build_env():
     return env
 
 
-# Decide from every test of the testbench, not only the selected ones, so that a mutant run
-# builds with the same flags as the whole suite and finds its objects in the cache
-def quick_build(key, seconds):
-    costs = [seconds.get(t["name"], DEFAULT_SECONDS) for t in read_tests([])
-             if (t["filelist"], t["top"]) == key]
-    build_cost = seconds.get("build:" + key[1])
-    return build_cost is not None and sum(costs) < QUICK_SHARE * build_cost
+# A mutant run builds with the same flags as the whole suite, so that it finds its objects in the cache
+def quick_build(key, seconds=None):
+    return key[1] in QUICK_BUILDS
 
 
 # True when a file list, or one it includes, names the file
@@ -142,10 +161,8 @@ def lists_file(filelist, target):
 
 
 # Coverage kind of a testbench: "lines" (line, branch and cover points) or "points" (cover points)
-def coverage_kind(key, seconds):
-    costs = [seconds.get(t["name"], DEFAULT_SECONDS) for t in read_tests([])
-             if (t["filelist"], t["top"]) == key]
-    return "lines" if sum(costs) <= COVERAGE_LIMIT else "points"
+def coverage_kind(key, seconds=None):
+    return "lines" if key[1] in LINE_COVERAGE else "points"
 
 
 def build(key, threads, quick=False, coverage=None):
@@ -170,7 +187,7 @@ def build(key, threads, quick=False, coverage=None):
     return code == 0, log, cpu
 
 
-def run(test, timeout, coverage=False):
+def run(test, timeout, coverage=False, stop_at_error=False):
     binary = os.path.join(BUILD, test["top"], test["top"])
     log = os.path.join(BUILD, test["top"], f"{test['name']}.log")
     cmd = [binary, f"+verilator+seed+{test['seed']}", "+verilator+rand+reset+2", *test["args"]]
@@ -187,7 +204,7 @@ def run(test, timeout, coverage=False):
     if shutil.which("stdbuf"):
         cmd = ["stdbuf", "-oL", "-eL", *cmd]
     try:
-        code, cpu = execute(cmd, log, timeout=timeout)
+        code, cpu = execute(cmd, log, timeout=timeout, stop_at_error=stop_at_error)
     except OSError as error:
         return False, f"could not start ({error})", log, 0.0
     with open(log, errors="replace") as handle:
@@ -199,9 +216,11 @@ def run(test, timeout, coverage=False):
 class Scheduler:
     """Builds and tests in one pool, the longest chain of work first."""
 
-    def __init__(self, tests, jobs, timeout, known, seconds, coverage=False):
+    def __init__(self, tests, jobs, timeout, known, seconds, coverage=False, quick=False, stop_at_error=False):
         self.jobs = jobs
         self.coverage = coverage
+        self.quick = quick
+        self.stop_at_error = stop_at_error
         self.timeout = timeout
         self.known = known
         self.seconds = seconds
@@ -240,7 +259,7 @@ class Scheduler:
 
     def do_build(self, key, threads):
         covered = coverage_kind(key, self.seconds) if self.coverage else None
-        ok, log, cpu = build(key, threads, quick_build(key, self.seconds), covered)
+        ok, log, cpu = build(key, threads, self.quick or quick_build(key, self.seconds), covered)
         with self.lock:
             self.cpu["build"] += cpu
             write_seconds({"build:" + key[1]: cpu})
@@ -258,7 +277,7 @@ class Scheduler:
     def do_test(self, t):
         # Report a test that could not be started or read as a failure of that test alone
         try:
-            ok, code, log, cpu = run(t, self.timeout, t.get("coverage", False))
+            ok, code, log, cpu = run(t, self.timeout, t.get("coverage", False), self.stop_at_error)
         except Exception as error:
             with self.lock:
                 self.failed += 1
@@ -276,7 +295,8 @@ class Scheduler:
                 print(f"KNOWN {t['name']} exit {code}: {self.known[t['name']]} ({log})", flush=True)
             else:
                 self.failed += 1
-                print(f"FAIL {t['name']} exit {code} ({log})", flush=True)
+                note = ", stopped at its first error line" if code == "error" else ""
+                print(f"FAIL {t['name']} exit {code}{note} {cpu:.0f}s ({log})", flush=True)
 
     def worker(self):
         while True:
@@ -338,6 +358,10 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--coverage", action="store_true",
                         help="build with line and cover-property coverage, one data file a test")
+    parser.add_argument("--quick", action="store_true",
+                        help="compile every selected testbench at -O0, for a run that rebuilds its whole model")
+    parser.add_argument("--stop-at-first-error", action="store_true",
+                        help="stop a test at the first line that reports an error and count it as failed")
     # Stop only a hung test here, because every test has its own cycle watchdog and the longest take
     # about 14 minutes of CPU on a fast machine
     parser.add_argument("--timeout", type=int, default=3600)
@@ -352,7 +376,7 @@ def main():
         shutil.rmtree(COVERAGE_DATA, ignore_errors=True)
 
     scheduler = Scheduler(tests, max(1, options.jobs), options.timeout, read_known_issues(), read_seconds(),
-                          options.coverage)
+                          options.coverage, options.quick, options.stop_at_first_error)
     scheduler.run()
 
     # Count a test that never reported, for example after a runner fault, as failed
