@@ -9,6 +9,12 @@ known=dv/known_issues.txt
 notice='# Deliberate test bugs: each row is applied to a copy of the tree under build/mutants/, never to the product'
 header=$'id\tfile\tline\tclass\toperator\ttest\told\tnew\twaiver'
 
+# Rows whose mutant renumbers the temporaries of the whole Verilator model, so that no object of its
+# testbench is found in the compiler cache. Row 45 drops a case item of the loop program table, which
+# shifts the numbers of every function inlined after it. These rows build at -O0 without coverage,
+# which costs less than the cached options when everything is compiled again.
+rebuild_rows=" 45 "
+
 # Fixed operator list: name, text found, text put in its place
 names=(eq-ne ne-eq ge-gt lt-le gt-ge and-or or-and not-drop add-sub sub-add one-zero zero-one band-bor bor-band inv-drop)
 finds=('==' '!=' '>=' ' < ' ' > ' '&&' '||' '!' ' + ' ' - ' "1'b1" "1'b0" ' & ' ' | ' '~')
@@ -147,8 +153,8 @@ locate() {
 # Apply one row to its own copy of the tree, run its test and leave the outcome in <id>.result
 run_row() {
   local id=$1 file=$2 number=$3 class=$4 op=$5 test=$6 old=$7 new=$8 waiver=$9
-  local copy=$work/$id log=$work/$id.log result=$work/$id.result at outcome
-  rm -rf "$copy" "$result"
+  local copy=$work/$id log=$work/$id.log result=$work/$id.result at outcome cpu build_options
+  rm -rf "$copy" "$result" "$work/$id.cpu" "$work/$id.test.log"
   mkdir -p "$copy"
   tar --exclude=./build --exclude=./.git -cf - . | tar -xf - -C "$copy"
 
@@ -173,9 +179,16 @@ run_row() {
 
   echo "mutants: $id $file:$at ($class, $op) against $test"
   # Build with the coverage flags of make test, so that the compiler cache holds every object of the
-  # testbench but those of the changed module
-  (cd "$copy" && python3 scripts/run_tests.py --coverage --exact --jobs 1 --timeout 1800 "$test") \
-    </dev/null >"$log" 2>&1 || true
+  # testbench but those of the changed module, and stop the test at its first error line
+  build_options=(--coverage)
+  [[ $rebuild_rows == *" $id "* ]] && build_options=(--quick)
+  (cd "$copy" && python3 scripts/run_tests.py "${build_options[@]}" --stop-at-first-error --exact --jobs 1 \
+    --timeout 1800 "$test") </dev/null >"$log" 2>&1 || true
+  cpu=$(awk '$1 == "CPU" && $2 == "seconds:" { gsub(",", ""); print $4 + $6 }' "$log")
+  echo "${cpu:-0}" >"$work/$id.cpu"
+
+  # Keep the test's own log beside the runner's, since the copy is removed below
+  cp "$copy/build/sim/$(testbench_of "$test")/$test.log" "$work/$id.test.log" 2>/dev/null || true
 
   # Judge by the named test alone
   if grep -q "^FAIL $test (testbench did not build)" "$log"; then
@@ -185,14 +198,14 @@ run_row() {
     echo "mutants: $id ran into the wall-clock time-out, which is no kill ($log)"
     outcome=survived
   elif grep -q "^FAIL $test exit" "$log"; then
-    echo "mutants: $id killed"
+    echo "mutants: $id killed (${cpu:-0} CPU seconds)"
     outcome=killed
   elif grep -q "^PASS $test " "$log"; then
     if [[ -n $waiver ]]; then
       echo "mutants: $id survived, waived: $waiver"
       outcome=waived
     else
-      echo "mutants: $id SURVIVED"
+      echo "mutants: $id SURVIVED (${cpu:-0} CPU seconds)"
       outcome=survived
     fi
   else
@@ -210,7 +223,7 @@ testbench_of() {
 
 run() {
   local selected=("$@") limit id file number class op test old new waiver outcome top cost
-  local killed=0 survived=0 waived=0 listed=0 broken=0 ids=() reason
+  local killed=0 survived=0 waived=0 listed=0 broken=0 ids=() reason cpu=0
   local -A rows seen
   local first=() rest=()
   [[ -f $table ]] || { echo "mutants: $table missing"; exit 1; }
@@ -268,6 +281,7 @@ run() {
       echo "mutants: $id survived, listed as a known issue: $reason"
       outcome=known
     fi
+    cpu=$((cpu + $(cat "$work/$id.cpu" 2>/dev/null || echo 0)))
     case $outcome in
       killed) killed=$((killed + 1)) ;;
       survived) survived=$((survived + 1)) ;;
@@ -278,6 +292,7 @@ run() {
   done
 
   echo "mutants: $killed killed, $survived survived, $waived waived, $listed survived as listed known issues, $broken not run"
+  echo "mutants: $cpu CPU seconds in builds and tests"
   ((${#ids[@]} > 0 && survived == 0 && broken == 0 && waived <= 2))
 }
 
