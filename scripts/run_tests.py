@@ -36,12 +36,11 @@ CORE_FILE = "rtl/top/chp_core.sv"
 
 # Testbenches built with line and branch points. Every other testbench counts cover points only,
 # because line points double the build of a top-level testbench and make its tests run up to twice as
-# long, while the unit testbenches and one top-level testbench of each build reach 90 % in every unit.
+# long, and the unit testbenches left out here reached no line or branch that these do not reach.
 LINE_COVERAGE = {
-    "tb_acq", "tb_acq_full", "tb_acq_shallow", "tb_chp_fe", "tb_chp_fe_dual", "tb_chp_fifo", "tb_chp_ram",
-    "tb_chp_timebase", "tb_corr_array", "tb_corr_code", "tb_corr_dual", "tb_dma", "tb_fec", "tb_fft",
-    "tb_idu", "tb_idu_cordic", "tb_idu_single", "tb_loop", "tb_loop_fp", "tb_ref_viterbi", "tb_regs",
-    "tb_regs_single", "tb_seq", "tb_seq_regs", "tb_top_seq",
+    "tb_acq", "tb_acq_shallow", "tb_chp_fe", "tb_chp_fe_dual", "tb_chp_fifo", "tb_chp_timebase",
+    "tb_corr_array", "tb_corr_dual", "tb_dma", "tb_fec", "tb_fft", "tb_idu", "tb_loop", "tb_loop_fp",
+    "tb_regs", "tb_seq", "tb_top_seq",
 }
 
 # Testbenches compiled at -O0 throughout. -O0 builds two to four times faster but runs a test five
