@@ -1231,15 +1231,21 @@ Coverage
 
 ``make test`` builds every testbench with Verilator's coverage and gives each test its own data file
 (``build/coverage/data/<test>.dat``), so the coverage comes from the same runs as the test results.
-A testbench is built with line and cover-point coverage (``--coverage-line --coverage-user``) when
-its listed tests cost at most 1,000 CPU seconds in ``dv/test_seconds.txt``. Above that it counts the
-cover points only (``--coverage-user``), because line points make a sample-path test run up to twice
-as long (see Cost below). Two testbenches are above the limit at present, ``tb_top_small`` and
-``tb_cascade_small``, so their 27 tests add to the cover points but not to the line and branch
-figures. Every RTL file is still compiled into a testbench with line coverage. ``make jitter`` builds
-without coverage. ``make mutants`` builds each mutant copy with the same options as ``make test``, so
-that after a ``make test`` the compiler cache already holds every object of the testbench except
-those that the changed line touches.
+The 17 testbenches on the list ``LINE_COVERAGE`` in ``scripts/run_tests.py`` are built with line and
+cover-point coverage (``--coverage-line --coverage-user``): 16 unit testbenches and ``tb_top_seq``,
+the cheapest top-level testbench of the single build. The other seven top-level testbenches
+(``tb_top_small``, ``tb_top_single``, ``tb_top_dual``, ``tb_top_dual_small``, ``tb_acqtop``,
+``tb_cascade_small`` and ``tb_cascade_full``) count the cover points only (``--coverage-user``),
+because line points double the build of a top-level testbench and make its tests run up to twice as
+long (see Cost below), while the listed testbenches reach 90 % in every unit without them. Eight unit
+testbenches (``tb_acq_full``, ``tb_chp_ram``, ``tb_corr_code``, ``tb_idu_cordic``, ``tb_idu_single``,
+``tb_ref_viterbi``, ``tb_regs_single`` and ``tb_seq_regs``) count cover points only as well, because
+they reached no line or branch point that the listed ones do not reach. The list is
+kept by hand and does not follow the test costs, so moving tests between tiers leaves it unchanged.
+A testbench added later must be put on the list when it is the only one to reach some RTL lines.
+``make jitter`` builds without coverage. ``make mutants`` builds each mutant copy with the same options
+as ``make test``, so that after a ``make test`` the compiler cache already holds every object of the
+testbench except those that the changed line touches.
 
 ``make coverage`` merges the data files with ``verilator_coverage`` and writes the merged data, an
 lcov file (``coverage.info``) and the annotated sources to ``build/coverage/``. It reports for each
@@ -1250,8 +1256,10 @@ every cover point below. The target is met when lines and branches each reach 90
 in total, and every cover point is hit at least once. A miss fails ``make coverage`` unless
 ``dv/known_issues.txt`` lists it as ``coverage_<unit>`` or ``cover_<point>`` with its figure and
 reason, in which case it is reported and passes. ``make coverage`` also fails when a test left no
-data file, when an RTL file is compiled by no testbench with line points, or when an excluded file
-carries points.
+data file, when an RTL file that holds a statement block (``always``, ``initial``, ``final``, a
+function or a task) is compiled by no testbench with line points, or when an excluded file carries
+points. A file without statement blocks gets no line point from Verilator, so it is only reported
+when no listed testbench builds it (``rtl/top/chp_l5_dual_top.sv``, which only connects the core).
 
 You run it after ``make test``:
 
@@ -1294,7 +1302,143 @@ phase, which is why the two most expensive testbenches count cover points only.
 In the one run of the suite with coverage, the 149 tests with line points took 60 % (top level) and
 70 % (unit testbenches) more CPU time than their figures in ``dv/test_seconds.txt``. The testbenches
 compiled at ``-O0`` slowed most, ``tb_corr_dual`` from 17 to 192 s and ``tb_chp_fe`` from 7 to 71 s,
-but their tests are still short beside the build time that ``-O0`` saves.
+more than ``-O0`` saves on their builds, so both are now compiled at ``-O1`` (see below).
+
+Build and mutant cost
+~~~~~~~~~~~~~~~~~~~~~
+
+The figures below are CPU seconds printed by ``scripts/run_tests.py --jobs 2`` and by
+``scripts/mutants.sh``, measured with an empty compiler cache (``CCACHE_DIR`` pointing at an empty
+folder) on the shared 8-core machine while other builds and layout runs kept its load between 15 and
+21. Under that load a build costs between about the same and 1.6 times its earlier figure
+(``tb_loop`` 857 against 847 s in the last ``.ci/run``, ``tb_idu`` 231 against 171 s in
+``dv/test_seconds.txt``), so the sums below are an upper estimate for CI rather than a forecast.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build or row
+     - Before
+     - After
+     - Change
+   * - ``tb_regs``, ``tb_regs_single``
+     - 448, 451 (``dv/test_seconds.txt``, from an ``-O1`` run)
+     - 142, 130
+     - both were already at ``-O0`` and the table was stale, ``tb_regs_single`` now counts cover points
+       only (141 with line points)
+   * - ``tb_corr_dual`` with its two tests
+     - build at ``-O0``, tests 192
+     - build 55, ``corr_dual_pairs`` 8
+     - back to ``-O1``
+   * - ``tb_chp_fe`` with its six tests
+     - build at ``-O0``, tests 71
+     - build 42, tests 6
+     - back to ``-O1``
+   * - Five top-level testbenches that counted line points
+     - 1,207 in ``dv/test_seconds.txt``
+     - about 1,000 (estimate)
+     - cover points only
+   * - Mutant row 45 (``tb_loop``, ``loop_function``)
+     - 857 for the build alone
+     - 136 (build 135, test 1)
+     - ``-O0`` without coverage, test stopped at its first error
+   * - Mutant rows 20, 22 and 50 (``tb_regs``), after the builds of ``make test``
+     - 25, 199, 29
+     - 21, 186, 21
+     - tests stopped at their first error
+
+``tb_regs`` and ``tb_regs_single`` must stay two builds. The register file's ``NumAntennas`` changes its
+RTL (the pair registers and the antenna fields exist only in the dual build), and Verilator compiles each
+parameter set as a module of its own, so one binary holding both would compile the testbench twice as
+well. Most of either build is the testbench, not the register file. Verilator inlines every task of
+``dv/regs/tb_regs_tests.svh`` into one coroutine of 92,000 lines (a 6.9 MB C++ file), and it refuses to
+keep a task out of line when the task touches module signals (``IMPURE``) or when a control file asks
+for it. ``-O0`` keeps that file cheap, and their 23 tests still take only a few seconds each.
+
+``tb_loop`` costs 857 s with line points at ``-O1``, the largest build of the suite, for the same reason:
+its test tasks become one coroutine of 196,000 lines (14.6 MB), on which GCC spent more than 680 s at
+``-O1``. At ``-O0`` without coverage the whole build took 132 s, but ``loop_function`` then ran 66 s
+against 10 to 12 s, and ``-Og`` had spent 137 s on that one file when it was stopped. The testbench
+stays at ``-O1`` with line points, because without its data the loop unit falls below 90 %.
+Only row 45 of the mutants, whose change renumbers the whole model so that nothing is found in the
+cache, builds at ``-O0``.
+
+The list of testbenches with line points was chosen from one run of all 24 unit testbenches and
+``tb_top_seq`` with line points and a cheap part of their tests (124 tests of 8 s or less in
+``dv/test_seconds.txt``, the cheapest test where a testbench had none, and ``timebase_epoch_1hz``),
+followed by merges of the 125 data files as ``make coverage`` does them. Line and branch points only
+grow with more tests, so the whole list of tests reaches at least these figures. Leaving out the data
+of each testbench in turn showed the eight that add nothing. All of their tests were in the run, and
+leaving out all eight at once left every figure below unchanged. ``tb_fft`` and ``tb_acq_full`` both hold
+50 branch points of ``acq`` (all hit) that no other testbench builds, so ``tb_fft``, the cheaper build,
+keeps its line points.
+
+.. list-table:: Lines and branches hit by the 17 listed testbenches alone (cheap part of their tests)
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+   * - ``acq``
+     - 1247/1297 (96.1 %)
+     - 1424/1489 (95.6 %)
+   * - ``common``
+     - 65/65 (100.0 %)
+     - 84/84 (100.0 %)
+   * - ``corr``
+     - 693/707 (98.0 %)
+     - 833/860 (96.9 %)
+   * - ``dma``
+     - 427/439 (97.3 %)
+     - 526/544 (96.7 %)
+   * - ``fe``
+     - 286/290 (98.6 %)
+     - 336/345 (97.4 %)
+   * - ``fec``
+     - 448/452 (99.1 %)
+     - 551/559 (98.6 %)
+   * - ``idu``
+     - 1233/1238 (99.6 %)
+     - 1355/1383 (98.0 %)
+   * - ``loop``
+     - 1452/1516 (95.8 %)
+     - 1623/1696 (95.7 %)
+   * - ``regs``
+     - 587/604 (97.2 %)
+     - 742/763 (97.2 %)
+   * - ``seq``
+     - 798/810 (98.5 %)
+     - 922/938 (98.3 %)
+   * - ``snapshot``
+     - 218/223 (97.8 %)
+     - 256/269 (95.2 %)
+   * - ``timebase``
+     - 229/231 (99.1 %)
+     - 269/271 (99.3 %)
+   * - Total
+     - 7683/7872 (97.6 %)
+     - 8921/9201 (97.0 %)
+
+The cover points were not part of this run, since they are bound only into the top-level testbenches,
+which still count them. Of the 25 builds of that run, 24 cost 2,823 CPU seconds with an empty
+cache. ``tb_corr_array`` is not counted, because its objects were partly cached (111 s in the last
+``.ci/run``). The eight unit testbenches that now count cover points only were not built again. The seven
+top-level builds were not measured again. Taking them at their figures of the last ``.ci/run``, less
+about a sixth for the five that no longer count line points, gives about 1,400 s, so the builds of
+``make test`` come to roughly 4,300 CPU seconds against the aim of 3,000. Four of the top-level
+testbenches (``tb_top_small``, ``tb_acqtop``, ``tb_cascade_small`` and ``tb_top_seq``) build the same
+two-slice single configuration, and ``tb_top_single`` and ``tb_cascade_full`` the same twelve-slice one.
+Merging each group into one testbench would save about 600 s, but that was not done.
+
+The mutant run costs about 2,006 CPU seconds less the 720 s that row 45 no longer spends on an
+``-O1`` build with coverage, so about 1,300 s after the builds of ``make test``. Only rows 20, 22, 45 and
+50 were run with the new handling.
+
+A mutant's test stops at the first line that reports an error: a testbench ``ERROR`` line, which also
+adds to the error count that fails the test at its end, a ``TEST FAILED`` line, or a Verilator
+``%Error`` or ``%Fatal``. Every ``ERROR`` line of the testbenches was checked to come with an error
+count, and no passing log of the coverage run below holds such a line. A mutant that hangs the design
+still runs to the testbench's cycle watchdog (row 22: 186 s).
 
 Exclusions
 ~~~~~~~~~~

@@ -65,24 +65,46 @@ engine's acceptance figures.
 and `make coverage` merges it with `verilator_coverage`. It reports the share of line and branch
 points hit over `rtl/`, per unit and in total, against the target of 90 %, and the hits of each cover
 point of the test plan (`doc/verification.rst`, Coverage). A miss fails it unless `dv/known_issues.txt`
-lists it as `coverage_<unit>` or `cover_<point>`. A testbench whose listed tests cost more than
-1,000 CPU seconds counts cover points only, because line points make a sample-path test run about
-twice as long (`tb_top_small` and `tb_cascade_small` at present). The exclusions are in
-`dv/coverage/coverage.vlt`, each with its reason. `make mutants` and `make jitter` build without
-coverage.
+lists it as `coverage_<unit>` or `cover_<point>`. Only the 17 testbenches on the list `LINE_COVERAGE` in
+`scripts/run_tests.py` count line and branch points: 16 unit testbenches and `tb_top_seq`, the
+cheapest top-level testbench. The other seven top-level testbenches count cover points only, because
+line points double the build of a top-level testbench and make its tests run up to twice as long.
+Eight unit testbenches (`tb_acq_full`, `tb_chp_ram`, `tb_corr_code`, `tb_idu_cordic`,
+`tb_idu_single`, `tb_ref_viterbi`, `tb_regs_single`, `tb_seq_regs`) count cover points only too,
+because they reached no line or branch that the listed ones miss. The listed testbenches alone reach
+95 % or more in every unit (`doc/verification.rst`, Build and mutant cost). The list is kept by
+hand, so moving tests between `make test` and `make regress` does not change it.
+`rtl/top/chp_l5_dual_top.sv` is then built with cover points only, which `make coverage` reports and
+accepts because the file holds no statement block. The exclusions are in `dv/coverage/coverage.vlt`, each with its reason.
+`make jitter` builds without coverage.
 
 `scripts/run_tests.py` runs the builds and the tests in one pool of `--jobs` workers (one per core by
 default) and always starts the ready item with the longest chain of work behind it, so that the longest
 tests do not start last. The costs come from `dv/test_seconds.txt`, and a test missing there counts as
 60 s. Every run prints the CPU seconds of each build and test and merges them into
 `build/sim/test_seconds.txt`, which has the same format. The C++ of the models is compiled at `-O1`,
-and its initialization code at `-O0`. A testbench whose listed tests cost less than a quarter of its
-build in `dv/test_seconds.txt` (the register-file, sequencer, IDU and FFT unit testbenches, for
-example) is compiled at `-O0` throughout, which builds it two to four times faster. When ccache is
-installed, every build goes through it with the cache in `build/ccache`. `make mutants` builds each
-mutant copy with the options of `make test`, so the cache already holds every object of the testbench
-except those that the changed line touches. The first row of each testbench runs in a first wave and
-the rest after it, the costliest testbenches first. Pass `--exact` to select tests by their whole name instead of a prefix.
+and its initialization code at `-O0`. The testbenches on the list `QUICK_BUILDS` in
+`scripts/run_tests.py` are compiled at `-O0` throughout, which builds them two to four times faster
+and runs their tests five to ten times slower. It holds the register-file, sequencer, FFT and small
+unit testbenches, whose tests are short beside their builds. `tb_corr_dual` and `tb_chp_fe` left the
+list because their tests cost more at `-O0` than the build saves. Both lists are kept by hand and do
+not follow the costs in `dv/test_seconds.txt`, which change when tests move. When ccache is
+installed, every build goes through it with the cache in `build/ccache`. The builds of `make test`
+come to roughly 4,300 CPU seconds from an empty cache, against the 3,000 aimed at, and the mutant run
+to about 1,300 after them (`doc/verification.rst`, Build and mutant cost). Pass `--exact` to select
+tests by their whole name instead of a prefix.
+
+`make mutants` builds each mutant copy with the options of `make test`, so the cache already holds
+every object of the testbench except those that the changed line touches. The first row of each
+testbench runs in a first wave and the rest after it, the costliest testbenches first. The runner
+stops a mutant's test at the first line that reports an error (an `ERROR` line of the testbench,
+whose error count fails the test at its end anyway, a `TEST FAILED` line or a Verilator `%Error` or
+`%Fatal`) and
+counts the row as killed. A test that reports no error runs to its end as in `make test`. Row 45
+drops a case item of the loop program table, which renumbers the temporaries of the whole Verilator
+model, so no object of `tb_loop` is found in the cache. That row builds at `-O0` without coverage
+instead (list `rebuild_rows` in `scripts/mutants.sh`). Every row prints its CPU seconds, and the run
+prints their sum.
 
 The CI run (`make lint elab test coverage formal mutants`) is meant to finish in half an hour, and it
 does not yet. The last `.ci/run` on a clean clone with an empty HOME took 49 minutes of wall time on an
@@ -255,9 +277,10 @@ Known weaknesses:
   seed (195 such variables in `tb_cascade_small`), so random initial state does not reach them. The
   harness's first wait for a falling clock edge races the clock's initial value, so a test can start
   one cycle later when its testbench gains an initial block.
-- Which testbenches count line points follows their costs in `dv/test_seconds.txt`, and several
-  build costs there are out of date. `tb_acqtop` holds the acquisition, blanking and navigation-bit
-  tests, whose listed costs are near the 1,000-second limit past which it counts cover points only.
+- `tb_loop` is the costliest build (857 CPU seconds with line points from an empty cache on the
+  shared machine) because Verilator inlines its test tasks into one coroutine of 196,000 lines, and
+  `tb_regs` and `tb_regs_single` pay the same way on a smaller scale. Cutting that needs a restructured
+  testbench, which was not tried.
 - The line ranges that exclude the RAM wrappers' `select_macro` functions in
   `dv/coverage/coverage.vlt` are not checked against the function, so an edit of a wrapper can move
   them.
