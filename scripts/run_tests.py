@@ -52,7 +52,7 @@ QUICK_BUILDS = {
 
 # First line of a test's log that makes its verdict a failure: an error line of a testbench, whose
 # counter then fails the test at its end, a verdict of failure, or a Verilator error or fatal
-FIRST_ERROR = re.compile(r"^\s*(\[[^\]]*\]\s*)?(ERROR\b|TEST FAILED)|^%(Error|Fatal)")
+FIRST_ERROR = re.compile(r"^\s*(\[[^\]]*\]\s*)?(ERROR\b|TEST FAILED|%Error|%Fatal)")
 
 # Cost of a test or build missing from the seconds table
 DEFAULT_SECONDS = 60.0
