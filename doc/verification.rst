@@ -1346,6 +1346,10 @@ folder) on the shared 8-core machine while other builds and layout runs kept its
      - 25, 199, 29
      - 21, 186, 21
      - tests stopped at their first error
+   * - Mutant rows 06, 07 (``tb_chp_ram``) and 24, 25, 26 (``tb_chp_fe``)
+     - not measured
+     - 41 together, row 25 surviving as waived
+     - ``tb_chp_ram`` counts cover points only, ``tb_chp_fe`` is at ``-O1``
 
 ``tb_regs`` and ``tb_regs_single`` must stay two builds. The register file's ``NumAntennas`` changes its
 RTL (the pair registers and the antenna fields exist only in the dual build), and Verilator compiles each
@@ -1431,8 +1435,9 @@ two-slice single configuration, and ``tb_top_single`` and ``tb_cascade_full`` th
 Merging each group into one testbench would save about 600 s, but that was not done.
 
 The mutant run costs about 2,006 CPU seconds less the 720 s that row 45 no longer spends on an
-``-O1`` build with coverage, so about 1,300 s after the builds of ``make test``. Only rows 20, 22, 45 and
-50 were run with the new handling.
+``-O1`` build with coverage, so about 1,300 s after the builds of ``make test``. Only rows 06, 07, 20, 22, 24,
+25, 26, 45 and 50 were run with the new handling. All were killed but row 25, which survived as before
+under its waiver.
 
 A mutant's test stops at the first line that reports an error: a testbench ``ERROR`` line, which also
 adds to the error count that fails the test at its end, a ``TEST FAILED`` line, or a Verilator
