@@ -233,16 +233,20 @@ acknowledge at cycles of their own:
    * - Sequencer
      - once no commit of the channel waits on its commit port
      - events are ignored, because the channel is manual. A host handoff command or a named
-       acquisition result for the idle channel starts new work and sends a stage-change record
-       before the next start. That record carries the last task number, so the DMA discards it
+       acquisition result for the idle channel starts new work. Its records until the next start
+       carry the task number of the abort and ``AfterAbortBit``, so the DMA writes them
    * - DMA
      - once the records held at the abort have left and every burst decided until then has its
        write response
      - records are discarded until the next start and counted in ``DMA_ABORT_DROPS``
 
 The abort therefore ends with every record of the aborted task either in host memory with its write
-response, or discarded. The bound checkers of the integration unit (packets, soft symbols and dump
-records), the loop engine and the FEC unit assert the promise on their output ports. The DMA's
+response, or discarded. The sequencer's records of new work (with ``AfterAbortBit``) are the one
+exception to the silence until the next start, because they carry the task number of the abort
+and never that of the aborted task. The bound checkers of the integration unit (packets, soft
+symbols and dump records), the loop engine, the FEC unit and the sequencer assert the promise on
+their output ports, and the sequencer's checker holds its records of new work to the task number
+alone. The DMA's
 checker asserts it on the records it reads for bursts until the next start, and on the bursts still
 waiting for a write response at its acknowledgement.
 

@@ -271,9 +271,11 @@ it sees it.
 An abort marks its channel as aborted. From the next cycle on, every record of the channel from the
 measurement, correlator-dump, loop, bit-stream and sequencer-event sources is discarded, in its
 landing register or when the arbiter reaches it, and counted in ``DMA_ABORT_DROPS``. Time-base event
-and acquisition records belong to no channel and are kept. A record that was chosen for a burst before
-the abort is still written. The mark stays until a switch of the channel with ``started`` set, which
-the register file sends only once the abort is complete.
+and acquisition records belong to no channel and are kept. A sequencer-event record with bit 0 of
+``flags`` set (``AfterAbortBit``) reports work that began after an abort of its channel, and it is
+kept and written whatever the marks, before and after it arrives. A record that was chosen for a
+burst before the abort is still written. The mark stays until a switch of the channel with
+``started`` set, which the register file sends only once the abort is complete.
 
 Aborts are acknowledged in arrival order, in batches. When an abort reaches the head of the queue,
 the DMA counts the records held in each region and in the mover, and it waits until that many

@@ -15,9 +15,10 @@ channel's state word from SRAM, decides, and writes it back two cycles later. Th
 the stage, timers, counters, lock flags and start state of the channel. The last switch's generation
 and task number of each channel are kept in the anchor RAM (see `Anchor and reacquisition`_). Flops
 hold only the flags of each channel that must be seen for all channels at once. The engine keeps
-eight (the commit, handoff request and search request that are due, an abort, a host retask, an
-outstanding start, sequencer control and anchor recording), and the anchor and generator watch
-keeps three (anchor time recorded, anchor carrier word recorded, generator words written).
+nine (the commit, handoff request and search request that are due, an abort, a host retask, an
+outstanding start, sequencer control, anchor recording and an abort since the last start), and the
+anchor and generator watch keeps three (anchor time recorded, anchor carrier word recorded,
+generator words written).
 
 Stages
 ------
@@ -442,6 +443,8 @@ clears the start of such a commit, so a start from before the abort never restar
 The sequencer commits the manual word at the second millisecond tick after the abort, when the abort
 has ended. A handoff result that arrives later for the channel is dropped, because the channel is
 manual or its tag has changed. A search result naming the channel is treated like any named result.
+Work that a host handoff command or a named result begins on the aborted channel is reported with
+the generation and task number of the abort, as described under `Records after an abort`_.
 
 Every switch that the register file forwards is reported done at once, because the sequencer holds
 no item of any generation. A switch that starts a task ends the sequencer's control of the channel
@@ -463,17 +466,21 @@ in ``SeqRecordDrops``.
      - Bits
      - Field
    * - 0
-     - 15:0
-     - ``flags``, 0
+     - 0
+     - ``AfterAbortBit``, the channel has been aborted since its last start (see below)
+   * - 0
+     - 15:1
+     - 0
    * - 0
      - 31:16
      - ``sequence_num``, sequencer records sent since reset, modulo 2^16 (the first is 0)
    * - 0
      - 39:32
-     - ``task_num`` of the channel's last switch as forwarded by the register file
+     - ``task_num`` of the channel's last switch as forwarded by the register file, or of its last
+       abort when ``AfterAbortBit`` is set
    * - 0
      - 47:40
-     - ``generation`` of the same switch
+     - ``generation`` of the same switch or abort
    * - 0
      - 55:48
      - ``channel``
@@ -519,6 +526,30 @@ in ``SeqRecordDrops``.
    * - 4 to 7
      - all
      - 0
+
+Records after an abort
+~~~~~~~~~~~~~~~~~~~~~~
+
+The correlator array moves an aborted channel to a fresh generation and task number, each one more
+than before, and the next start of the idle channel keeps that task number. The sequencer follows
+this without being told. From the abort until the next switch of the channel with ``started`` set,
+every record of the channel has ``AfterAbortBit`` set and carries the generation and task number of
+the channel's last switch, each plus one for every abort since that switch. The DMA writes such a
+record to memory like a record of a running task. A record built by the abort itself (cause 18)
+carries the numbers from before that abort, so the abort record of a running task carries the
+aborted task with the bit clear and is discarded by the DMA.
+
+The numbers equal those of the channel status after the abort, except when the abort meets a retask
+that has stopped its old task and not yet reached its start sample. The correlator array has then
+counted the stop as well, and the records carry a task number one less than the next start. They
+still never carry the aborted task's number.
+
+The rule gives every record of new work on an aborted idle channel the task number of the task it
+leads to. For example, a channel that ran task 5 reports its abort with task 5, which the DMA
+discards, and a later host handoff command reports the handoff stage with task 6 and
+``AfterAbortBit`` set. The start commit of that handoff starts task 6, and the records of pull-in
+and tracking carry task 6 with the bit clear. If the start is refused, the channel stays idle and
+its records keep the bit until a start arrives.
 
 Registers
 ---------
