@@ -789,8 +789,10 @@ module tb_dma;
     if (sent[id].dropped) begin
       fail($sformatf("record %0d was reported dropped but reached ring %0d", id, ring));
     end
-    // A record queued before an abort of its channel must not be chosen after the abort
-    if (SourceChannels[sent[id].source] && memory_presented.exists(longint'(address >> 3))) begin
+    // A record queued before an abort of its channel must not be chosen after the abort, unless it
+    // is a sequencer record of work begun after an abort, which is kept
+    if (SourceChannels[sent[id].source] && !(sent[id].source == DmaSourceSeqEvent
+        && record.header.flags[SeqAfterAbortBit]) && memory_presented.exists(longint'(address >> 3))) begin
       longint unsigned presented = memory_presented[longint'(address >> 3)];
       foreach (abort_cycles[record.header.channel][k]) begin
         longint unsigned abort_cycle = abort_cycles[record.header.channel][k];

@@ -199,6 +199,11 @@ package ref_dma_pkg;
       return source == 0 || source == 2 || source == 3 || source == 4 || source == 6;
     endfunction
 
+    // A sequencer record of work begun after an abort is written whatever the aborts
+    static function bit spared(int source, record_t record);
+      return source == 6 && record.header.flags[SeqAfterAbortBit];
+    endfunction
+
     function void abort(int channel);
       abort_count[channel]++;
       aborting[channel] = 1;
@@ -212,13 +217,13 @@ package ref_dma_pkg;
     // Abort count of the record's channel at arrival, or -1 when it arrived during an abort
     function int arrival_mark(int source, record_t record);
       int channel = int'(record.header.channel);
-      if (!per_channel(source) || channel >= MaxChannels) return 0;
+      if (!per_channel(source) || spared(source, record) || channel >= MaxChannels) return 0;
       return aborting[channel] ? -1 : abort_count[channel];
     endfunction
 
     function bit abortable(int source, record_t record, int mark);
       int channel = int'(record.header.channel);
-      if (!per_channel(source) || channel >= MaxChannels) return 0;
+      if (!per_channel(source) || spared(source, record) || channel >= MaxChannels) return 0;
       return mark < 0 || mark != abort_count[channel];
     endfunction
 

@@ -5,7 +5,9 @@ module chp_abort_tag_checker
 #(
     parameter int unsigned NumChannels = MaxChannels,
     // Check the task number after the next start as well
-    parameter bit CheckTask = 1'b1
+    parameter bit CheckTask = 1'b1,
+    // Items that may come between the acknowledge and the next start, checked by task number alone
+    parameter bit CheckClosed = 1'b1
 ) (
     input logic clk,
     input logic rst,
@@ -60,7 +62,7 @@ module chp_abort_tag_checker
   // Judge the item against the state. An item in the cycle of the acknowledge left with it.
   assign item_checked = item_valid && 32'(item_channel) < NumChannels;
   assign item_index = item_checked ? ChannelWidth'(item_channel) : '0;
-  assign item_closed = closed[item_index];
+  assign item_closed = CheckClosed && closed[item_index];
   assign item_dead = CheckTask && dead_valid[item_index] && dead_task[item_index] == item_task;
 
   logic unused_fields;

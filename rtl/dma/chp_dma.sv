@@ -86,6 +86,7 @@ module chp_dma
   localparam logic [DmaSources-1:0] ChannelSources = (DmaSources'(1) << DmaSourceMeasurement)
       | (DmaSources'(1) << DmaSourceDump) | (DmaSources'(1) << DmaSourceLoop)
       | (DmaSources'(1) << DmaSourceBitStream) | (DmaSources'(1) << DmaSourceSeqEvent);
+  localparam logic [DmaSources-1:0] AfterAbortSources = DmaSources'(1) << DmaSourceSeqEvent;
   localparam int unsigned Depths[DmaSources] = '{
       MeasurementDepth,
       EventDepth,
@@ -253,6 +254,7 @@ module chp_dma
       .NumSources(NumSources),
       .Depths(Depths),
       .ChannelSources(ChannelSources),
+      .AfterAbortSources(AfterAbortSources),
       .OccupancyWidth(OccupancyWidth),
       .ExportDepth(ExportDepth)
   ) records (

@@ -14,6 +14,7 @@ module chp_dma_abort_checker
     input logic resetting,
 
     input logic [NumSources-1:0] channel_sources,
+    input logic [NumSources-1:0] after_abort_sources,
 
     input logic     switch_valid,
     input switch_t  switch_event,
@@ -62,7 +63,9 @@ module chp_dma_abort_checker
   end
 
   assign header = record_header_t'(record_beat);
-  assign header_checked = header_due && channel_sources[header_source];
+  // Records of work begun after an abort are written whatever the aborts, so they are left out
+  assign header_checked = header_due && channel_sources[header_source]
+      && !(after_abort_sources[header_source] && header.flags[SeqAfterAbortBit]);
 
   // Keep the channels of every burst until its write response, in decision order. The engine works
   // on the burst decided last, so a header joins the newest entry.
@@ -145,6 +148,7 @@ bind chp_dma chp_dma_abort_checker #(
     .local_rst(local_rst),
     .resetting(reset_state != StateRun),
     .channel_sources(ChannelSources),
+    .after_abort_sources(AfterAbortSources),
     .switch_valid(ctrl.switch_valid),
     .switch_event(ctrl.switch_event),
     .abort_ack_valid(ctrl.abort_ack_valid),

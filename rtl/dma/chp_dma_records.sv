@@ -7,6 +7,8 @@ module chp_dma_records
     parameter int unsigned Depths[NumSources] = '{8, 4, 8, 4, 2, 2, 4},
     // Sources whose records belong to one channel, and so die with its abort
     parameter logic [NumSources-1:0] ChannelSources = '1,
+    // Sources whose records with the after-abort flag belong to work begun after the abort
+    parameter logic [NumSources-1:0] AfterAbortSources = '0,
     // Wide enough for the deepest source and one record in the mover
     parameter int unsigned OccupancyWidth = 5,
     // Snapshot export beats held behind the record regions
@@ -95,6 +97,7 @@ module chp_dma_records
   logic [NumSources-1:0] landing_take;
   logic [NumSources-1:0] move_done;
   logic [NumSources-1:0] landing_killed;
+  logic [NumSources-1:0] landing_spared;
   logic [NumSources-1:0] landing_free;
   logic moving;
   logic [SourceWidth-1:0] move_source;
@@ -128,8 +131,10 @@ module chp_dma_records
     localparam int unsigned Base = region_base(s);
     localparam int unsigned Last = Base + Depths[s] - 1;
 
-    // A killed record leaves its landing register in the cycle it is looked at
-    assign landing_killed[s] = landing_full[s] && ChannelSources[s]
+    // A killed record leaves its landing register in the cycle it is looked at. A record of work
+    // begun after an abort is never killed.
+    assign landing_spared[s] = AfterAbortSources[s] && landing[s].header.flags[SeqAfterAbortBit];
+    assign landing_killed[s] = landing_full[s] && ChannelSources[s] && !landing_spared[s]
                                && !(moving && move_source == SourceWidth'(s))
                                && 32'(landing[s].header.channel) < MaxChannels
                                && kill[channel_t'(landing[s].header.channel)];
@@ -226,7 +231,8 @@ module chp_dma_records
   assign move_start = (!moving || move_beat == 3'(BeatsPerRecord - 1)) && move_found
                       && !(moving && move_pick == move_source);
   assign move_channel = channel_t'(landing[move_pick].header.channel);
-  assign move_channel_valid = 32'(landing[move_pick].header.channel) < MaxChannels;
+  assign move_channel_valid = 32'(landing[move_pick].header.channel) < MaxChannels
+                              && !landing_spared[move_pick];
 
   always_ff @(posedge clk) begin
     if (move_start) begin

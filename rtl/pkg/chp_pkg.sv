@@ -223,6 +223,9 @@ package chp_pkg;
     record_header_t header;
   } record_t;
 
+  // Header flag of a sequencer event record sent after an abort of its channel, before its next start
+  localparam int unsigned SeqAfterAbortBit = 0;
+
   // Events to the channel sequencer
   typedef enum logic [3:0] {
     EventLockChange = 4'd1,

@@ -80,6 +80,7 @@ module chp_seq
   logic signed [PhaseWidth-1:0] anchor_freq;
   generation_t switch_generation;
   task_num_t switch_task;
+  logic after_abort_here;
 
   chp_seq_csr registers (
       .clk(clk),
@@ -175,6 +176,7 @@ module chp_seq
       .anchor_freq(anchor_freq),
       .switch_generation(switch_generation),
       .switch_task(switch_task),
+      .after_abort_here(after_abort_here),
       .result_dropped(result_dropped),
       .command_refused(command_refused)
   );
@@ -203,6 +205,7 @@ module chp_seq
       .generator_valid_here(generator_used),
       .switch_generation(switch_generation),
       .switch_task(switch_task),
+      .after_abort_here(after_abort_here),
       .commits(commits),
       .handoff_requests(handoff_requests),
       .acq_requests(acq_requests),

@@ -140,3 +140,34 @@ bind chp_seq chp_seq_checker seq_checker (
     .engine_busy(engine.busy),
     .engine_ready(engine.init_done)
 );
+
+// Records after an abort carry the abort's task number and may come before the next start, so they
+// are held to the task number alone
+bind chp_seq chp_abort_tag_checker #(
+    .NumChannels(NumChannels)
+) seq_record_abort_checker (
+    .clk(clk),
+    .rst(rst),
+    .switch_valid(ctrl.switch_valid),
+    .switch_event(ctrl.switch_event),
+    .abort_ack_valid(ctrl.abort_ack_valid),
+    .abort_ack_channel(ctrl.abort_ack_channel),
+    .item_valid(event_records.valid && !event_records.record.header.flags[chp_pkg::SeqAfterAbortBit]),
+    .item_channel(event_records.record.header.channel),
+    .item_task(event_records.record.header.task_num)
+);
+
+bind chp_seq chp_abort_tag_checker #(
+    .NumChannels(NumChannels),
+    .CheckClosed(1'b0)
+) seq_after_abort_checker (
+    .clk(clk),
+    .rst(rst),
+    .switch_valid(ctrl.switch_valid),
+    .switch_event(ctrl.switch_event),
+    .abort_ack_valid(ctrl.abort_ack_valid),
+    .abort_ack_channel(ctrl.abort_ack_channel),
+    .item_valid(event_records.valid && event_records.record.header.flags[chp_pkg::SeqAfterAbortBit]),
+    .item_channel(event_records.record.header.channel),
+    .item_task(event_records.record.header.task_num)
+);

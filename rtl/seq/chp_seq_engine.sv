@@ -68,6 +68,7 @@ module chp_seq_engine
     output logic signed    [PhaseWidth-1:0] anchor_freq,
     output generation_t                     switch_generation,
     output task_num_t                       switch_task,
+    output logic                            after_abort_here,
 
     // Status
     output logic result_dropped,
@@ -99,6 +100,7 @@ module chp_seq_engine
   logic [NumChannels-1:0] abort_request;
   logic [NumChannels-1:0] retask_request;
   logic [NumChannels-1:0] controlled;
+  logic [NumChannels-1:0] after_abort;
 
   // Task in progress
   logic busy;
@@ -121,6 +123,8 @@ module chp_seq_engine
   logic switch_caught;
   logic [15:0] switch_latest;
   logic [15:0] switch_tag;
+  logic abort_step;
+  logic abort_wait;
 
   // Millisecond sweep
   logic [1:0] sweep_backlog;
@@ -276,7 +280,7 @@ module chp_seq_engine
         endcase
       end else if (busy) begin
         if (!(task_kind == TaskSendSearch && phase == 3'd7 && !(generator_index == 3'd7
-            && !generator_load))) begin
+            && !generator_load)) && !abort_wait) begin
           phase <= phase + 1'b1;
         end
         if (compute) busy <= 1'b0;
@@ -303,14 +307,30 @@ module chp_seq_engine
     if (take_loop) event_data <= loop_events.payload.data;
   end
 
+  // An abort's last cycle writes the switch word, so it waits out a cycle that writes a switch
+  assign abort_wait = busy && task_kind == TaskAbort && phase == last_phase && switch_taken;
   assign compute = busy && phase == last_phase && !(task_kind == TaskSendSearch
-      && !(generator_index == 3'd7 && !generator_load));
+      && !(generator_index == 3'd7 && !generator_load)) && !abort_wait;
 
-  // Clear every channel's switch word during initialization, then write each switch
+  // Count an abort into the channel's switch word as the correlator array counts it into the
+  // generation and task number
+  assign abort_step = compute && task_kind == TaskAbort && task_channel_ok;
+
+  // Clear every channel's switch word during initialization, then write each switch and abort
   assign switch_taken = ctrl.switch_valid && 32'(ctrl.switch_event.channel) < NumChannels;
-  assign switch_write = init_done ? switch_taken : !rst;
-  assign switch_channel = init_done ? ctrl.switch_event.channel : init_channel;
-  assign switch_value = init_done ? {ctrl.switch_event.generation, ctrl.switch_event.task_num} : '0;
+  assign switch_write = init_done ? switch_taken || abort_step : !rst;
+
+  always_comb begin
+    switch_channel = init_channel;
+    switch_value   = '0;
+    if (init_done && switch_taken) begin
+      switch_channel = ctrl.switch_event.channel;
+      switch_value   = {ctrl.switch_event.generation, ctrl.switch_event.task_num};
+    end else if (init_done) begin
+      switch_channel = task_channel;
+      switch_value   = {switch_generation + 1'b1, switch_task + 1'b1};
+    end
+  end
 
   // Read the last switch of a task that may send a record, unless the switch arrives right now
   assign switch_read = issue && issue_channel_ok && issue_kind != TaskSendCommit
@@ -362,6 +382,7 @@ module chp_seq_engine
 
   assign switch_generation = switch_tag[TaskWidth+:GenerationWidth];
   assign switch_task = switch_tag[TaskWidth-1:0];
+  assign after_abort_here = after_abort[task_channel];
 
   // Read the generator words of a search, waiting out a configuration write to the same word
   assign generator_channel = task_channel;
@@ -488,6 +509,7 @@ module chp_seq_engine
       retask_request <= '0;
       controlled <= '0;
       anchor_enable <= '0;
+      after_abort <= '0;
     end else begin
       // Note switches and aborts from the register file
       if (switch_taken && ctrl.switch_event.started) begin
@@ -503,7 +525,10 @@ module chp_seq_engine
 
       // Apply the task's decisions
       if (compute && task_channel_ok) begin
-        if (task_kind == TaskAbort) abort_request[task_channel] <= 1'b0;
+        if (task_kind == TaskAbort) begin
+          abort_request[task_channel] <= 1'b0;
+          after_abort[task_channel]   <= 1'b1;
+        end
         if (task_kind == TaskRetask) retask_request[task_channel] <= 1'b0;
         if (mark_commit) commit_due[task_channel] <= 1'b1;
         if (clear_commit || send_commit) commit_due[task_channel] <= 1'b0;
@@ -525,6 +550,9 @@ module chp_seq_engine
           anchor_enable[task_channel] <= next.stage == StageTrack
               && !(|(settings.loss_mask & ~next.locks));
         end
+      end
+      if (switch_taken && ctrl.switch_event.started) begin
+        after_abort[ctrl.switch_event.channel] <= 1'b0;
       end
     end
   end

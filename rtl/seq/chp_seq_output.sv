@@ -32,6 +32,7 @@ module chp_seq_output
     input logic                             generator_valid_here,
     input generation_t                      switch_generation,
     input task_num_t                        switch_task,
+    input logic                             after_abort_here,
 
            chp_stream_if.source commits,
            chp_stream_if.source handoff_requests,
@@ -199,6 +200,7 @@ module chp_seq_output
       record.header.task_num <= switch_task;
       record.header.sequence_num <= record_sequence;
       record.header.flags <= '0;
+      record.header.flags[SeqAfterAbortBit] <= after_abort_here;
       record.time_stamp <= sample_index;
       record.payload[0] <= {
         20'd0,
