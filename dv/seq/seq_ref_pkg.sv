@@ -38,6 +38,11 @@ package seq_ref_pkg;
     int retries;
     int reacquisitions;
     int nh_phase;
+    // Header of a record that the abort itself sends, which keeps the numbers from before the abort
+    bit header_fixed;
+    generation_t generation;
+    task_num_t task_num;
+    bit after_abort;
   } record_expect_t;
 
   // Register settings as the model sees them
@@ -111,6 +116,7 @@ package seq_ref_pkg;
     logic [31:0] generator[7];
     generation_t generation = '0;
     task_num_t task_num = '0;
+    bit after_abort;
   endclass
 
   class seq_model;
@@ -157,6 +163,10 @@ package seq_ref_pkg;
       r.retries = ch.retries;
       r.reacquisitions = ch.reacquisitions;
       r.nh_phase = ch.nh_phase;
+      r.header_fixed = cause == CauseAbort;
+      r.generation = ch.generation;
+      r.task_num = ch.task_num;
+      r.after_abort = ch.after_abort;
       records.push_back(r);
     endfunction
 
@@ -340,6 +350,7 @@ package seq_ref_pkg;
       ch.generation = generation;
       ch.task_num   = task_num;
       if (!started) return;
+      ch.after_abort = 0;
       if (ch.start_pending) begin
         ch.start_pending = 0;
       end else if (controlled(c)) begin
@@ -359,6 +370,12 @@ package seq_ref_pkg;
         ch.start_due = 0;
         ch.start_pending = 0;
       end
+
+      // Count the abort as the correlator array does. Records from here to the next start carry
+      // the counted numbers and the after-abort flag.
+      ch.generation++;
+      ch.task_num++;
+      ch.after_abort = 1;
     endfunction
 
     // Anchor parts seen by the watch

@@ -13,6 +13,7 @@ rtl/if/chp_time_if.sv
 rtl/common/chp_ram_check_pkg.sv
 rtl/common/chp_ram_1p_checker.sv
 rtl/common/chp_ram_2p_checker.sv
+rtl/common/chp_abort_tag_checker.sv
 rtl/seq/chp_seq_checker.sv
 dv/seq/seq_ref_pkg.sv
 dv/seq/tb_seq.sv

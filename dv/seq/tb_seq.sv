@@ -214,8 +214,9 @@ module tb_seq
   // Switch and abort from the register file
   task automatic send_switch(int c, bit started);
     @(negedge clk);
+    // A start of an aborted idle channel keeps the task number that the abort gave it
     model.channels[c].generation++;
-    if (started) model.channels[c].task_num++;
+    if (started && !model.channels[c].after_abort) model.channels[c].task_num++;
     ctrl.switch_valid = 1;
     ctrl.switch_event = '{
         channel_t'(c),
@@ -363,11 +364,18 @@ module tb_seq
              word2[20:16]
              ));
       end else begin
+        generation_t generation;
+        task_num_t task_num;
+        bit after_abort;
         r = model.records.pop_front();
+        generation = r.header_fixed ? r.generation : model.channels[r.channel].generation;
+        task_num = r.header_fixed ? r.task_num : model.channels[r.channel].task_num;
+        after_abort = r.header_fixed ? r.after_abort : model.channels[r.channel].after_abort;
         if (records.record.header.record_type != RecordEvent
             || records.record.header.channel != 8'(r.channel)
-            || records.record.header.generation != model.channels[r.channel].generation
-            || records.record.header.task_num != model.channels[r.channel].task_num
+            || records.record.header.generation != generation
+            || records.record.header.task_num != task_num
+            || records.record.header.flags != 16'(after_abort) << SeqAfterAbortBit
             || records.record.time_stamp != now
             || word2[3:0] != 4'(EventStageChange) || word2[10:8] != 3'(r.new_stage)
             || word2[14:12] != 3'(r.old_stage) || word2[15] != r.search_pending
@@ -594,6 +602,95 @@ module tb_seq
     end
     $display("tb_seq: channel %0d, %0d commits held for an NH20 boundary and %0d not", c, held, free);
     if (held < 2 || free < 2) fail($sformatf("channel %0d: %0d held and %0d free commits seen", c, held, free));
+  endtask
+
+  // Last record of each channel, for the literal checks of the after-abort test
+  record_t last_record[NumChannels];
+  bit last_record_valid[NumChannels];
+
+  always @(posedge clk) begin
+    if (!rst && records.valid && 32'(records.record.header.channel) < NumChannels) begin
+      last_record[records.record.header.channel] <= records.record;
+      last_record_valid[records.record.header.channel] <= 1'b1;
+    end
+  end
+
+  task automatic expect_record(int c, int cause, int task_num, bit after_abort);
+    logic [63:0] word2;
+    settle();
+    checks++;
+    word2 = last_record[c].payload[0];
+    if (!last_record_valid[c] || word2[20:16] != 5'(cause)
+        || last_record[c].header.task_num != task_num_t'(task_num)
+        || last_record[c].header.flags[SeqAfterAbortBit] != after_abort) begin
+      fail($sformatf("channel %0d: last record cause %0d task %0d flags %h, expected cause %0d task %0d after-abort %0d",
+                     c, word2[20:16], last_record[c].header.task_num, last_record[c].header.flags,
+                     cause, task_num, after_abort));
+    end else begin
+      $display("[%0d] channel %0d: cause %0d record with task %0d, after-abort %0d", cycle, c, cause,
+               task_num, after_abort);
+    end
+  endtask
+
+  // New work on aborted idle channels: a host handoff command on one, a named result on another,
+  // and a channel aborted twice without a start
+  task automatic run_after_abort();
+    program_short();
+    csr_write(SeqControl, 1);
+    model.settings.auto_handoff = 1;
+
+    // Host tasks 1 on channels 5 and 6, then aborts that leave them idle with task 2
+    send_switch(5, 1);
+    send_switch(6, 1);
+    send_abort(5);
+    send_abort(6);
+    settle();
+    tick(2);
+
+    // Host handoff command on channel 5 carries task 2 up to the start, which keeps it
+    result_in(make_result(0, 40, 1));
+    host_handoff(5);
+    expect_stage(5, StageHandoff);
+    expect_record(5, CauseHostHandoff, 2, 1);
+    answer_handoff(5, 0);
+    expect_stage(5, StagePullIn);
+    expect_record(5, CauseHandoffDone, 2, 1);
+    send_switch(5, 1);
+    event_in(5, EventLockChange, 32'd1);
+    expect_stage(5, StageNh20Search);
+    expect_record(5, CauseFrequencyLock, 2, 0);
+
+    // Named result on channel 6, then a second abort during its handoff and a host handoff after it
+    result_in(make_result(1, 6, 1));
+    expect_stage(6, StageHandoff);
+    expect_record(6, CauseNamedResult, 2, 1);
+    send_abort(6);
+    settle();
+    expect_stage(6, StageManual);
+    expect_record(6, CauseAbort, 2, 1);
+    tick(2);
+    host_handoff(6);
+    expect_record(6, CauseHostHandoff, 3, 1);
+    answer_handoff(6, 1);
+    expect_stage(6, StageLoss);
+    expect_record(6, CauseHandoffFault, 3, 1);
+
+    // Channel 7 never ran and is aborted twice, and an abort of a running sequencer task still
+    // reports the aborted task, which the DMA discards
+    send_abort(7);
+    settle();
+    send_abort(7);
+    settle();
+    result_in(make_result(1, 7, 1));
+    expect_record(7, CauseNamedResult, 2, 1);
+    answer_handoff(7, 0);
+    send_switch(7, 1);
+    event_in(7, EventLockChange, 32'd1);
+    expect_record(7, CauseFrequencyLock, 2, 0);
+    send_abort(7);
+    expect_stage(7, StageManual);
+    expect_record(7, CauseAbort, 2, 0);
+    tick(12);
   endtask
 
   // Every transition and every timeout, one channel at a time
@@ -826,6 +923,7 @@ module tb_seq
     for (int c = 0; c < NumChannels; c++) begin
       model.channels[c].generation = 0;
       model.channels[c].task_num   = 0;
+      model.channels[c].after_abort = 0;
     end
     rst = 0;
     // The first cycle after reset offers an event and a result
@@ -982,6 +1080,7 @@ module tb_seq
       "reset": run_reset();
       "registers": run_registers();
       "gain_sets": run_gain_sets();
+      "after_abort": run_after_abort();
       default: fail({"unknown test ", test_name});
     endcase
     settle();
