@@ -15,10 +15,9 @@ channel's state word from SRAM, decides, and writes it back two cycles later. Th
 the stage, timers, counters, lock flags and start state of the channel. The last switch's generation
 and task number of each channel are kept in the anchor RAM (see `Anchor and reacquisition`_). Flops
 hold only the flags of each channel that must be seen for all channels at once. The engine keeps
-nine (the commit, handoff request and search request that are due, an abort, a host retask, an
-outstanding start, sequencer control, anchor recording and an abort since the last start), and the
-anchor and generator watch keeps three (anchor time recorded, anchor carrier word recorded,
-generator words written).
+eight (the commit, handoff request and search request that are due, an abort, a host retask, an
+outstanding start, sequencer control and anchor recording), and the anchor and generator watch
+keeps three (anchor time recorded, anchor carrier word recorded, generator words written).
 
 Stages
 ------
@@ -338,14 +337,19 @@ follows.
 
 At the reset stage registers the longest wait comes when a loop fault ends tracking just after the
 commit of tracking step 1 was armed. That commit and the loss word both change the coherent lengths,
-so each is held for an NH20 boundary (up to 20 ms) and completes up to 1 ms after its switch, when
-the units have taken a dump of the new generation. The reacquisition's handoff request is built in
-the same millisecond, and its start commit can be armed only after the loss word has completed, up
-to 41 ms later. The loss word of a handoff timeout keeps the lengths of the loss stage and is not
-held. The reset value of 45 ms (920,700 samples) covers this wait with 4 ms for the handoff program,
-the copies and the old task's last code period. Host commits of the integration group and stage
-registers that make more commits change the coherent lengths add held commits to the queue, and you
-must then raise ``SeqStartLead`` by 21 ms for each further held commit that can come before a start.
+so each is held for an NH20 boundary (up to 20 ms). A commit completes only when the loop engine has
+finished a packet of the new generation, which takes one coherent interval of the new length after
+the switch. The commit of step 1 therefore completes 20 ms after its switch, just after the NH20
+boundary that ends its first packet, so the loss word is armed too late for that boundary and is held
+for the next one, 20 ms later. The loss word completes with its first 1 ms packet. The
+reacquisition's handoff request is built in the millisecond of the fault, and its start commit can
+be armed only after the loss word has completed, up to 61 ms later. The loss word of a handoff
+timeout keeps the lengths of the loss stage and is not held. The reset value of 65 ms (1,329,900
+samples) covers this wait with 4 ms for the handoff program, the copies and the old task's last code
+period. Host commits of the integration group and stage registers that make more commits change the
+coherent lengths add held commits to the queue. You must then raise ``SeqStartLead``, for each
+further held commit that can come before a start, by 20 ms and the longest coherent length that the
+commit can put in force.
 
 The sequencer does not check a handoff result against an error budget. It relies on the budget that
 the loop document gives for the handoff program, which the pull-in stage must cover: the code error
@@ -411,8 +415,11 @@ previous task.
 Whether a channel records its anchor is decided whenever its state word is written, which in
 tracking happens at least at every millisecond step. A change of ``LossMask`` therefore applies to
 the anchor from the channel's next step. The anchor RAM also holds the last switch of each channel.
-A switch is written in the cycle it arrives, and an anchor part waits for a cycle without a switch
-and without a read of the same word. A dump or rate write that arrives while an older one of the
+A switch is written in the cycle it arrives. An abort adds one to the generation and task number
+of the word and sets its after-abort mark in the last cycle of its engine task, which waits out a
+cycle that writes a switch. The next switch clears the mark, and because an aborted channel is idle,
+that switch is its next start. An anchor part waits for a cycle without either write and without a
+read of the same word. A dump or rate write that arrives while an older one of the
 same kind is still waiting replaces it, so the anchor keeps the newer value.
 
 Narrow search
@@ -544,6 +551,11 @@ that has stopped its old task and not yet reached its start sample. The correlat
 counted the stop as well, and the records carry a task number one less than the next start. They
 still never carry the aborted task's number.
 
+The bound checker asserts both halves of the rule on the record port. From the abort acknowledge to
+the next start, a record without ``AfterAbortBit`` never leaves for the channel, and from the
+acknowledge on, no record carries the task number of the task that was running when the channel was
+aborted.
+
 The rule gives every record of new work on an aborted idle channel the task number of the task it
 leads to. For example, a channel that ran task 5 reports its abort with task 5, which the DMA
 discards, and a later host handoff command reports the handoff stage with task 6 and
@@ -620,7 +632,7 @@ bits, and unlisted bits read as 0 and ignore writes.
    * - 0x28
      - ``SeqStartLead``
      - RW
-     - 920,700
+     - 1,329,900
      - Samples from building a handoff request to the start sample
    * - 0x2C
      - ``SeqSearchBins``
@@ -821,9 +833,22 @@ drives random data on the idle stream, so that a field read after its transfer i
    * - ``seq_regs_commit``
      - The register file alone: a sequencer commit between two host writes and a later host commit,
        handoff starts of an idle and a running channel, and a start that waits out an abort
+   * - ``seq_after_abort``
+     - New work on aborted idle channels: a host handoff command on one and a named result on another,
+       a second abort during that work, and a channel aborted twice without a start. The records must
+       carry the abort's task number with ``AfterAbortBit`` up to the next start, and the task
+       number of that start without it after it.
    * - ``seq_top_handoff``
      - The single-antenna core at two slices, with the acquisition result and the handoff result
        forced onto the core's idle stream ends: named result, handoff start at the start sample,
        pull-in timeout, narrow search with the committed generator settings, search timeout, the
        manual word and an abort
+   * - ``seq_start_lead``
+     - The same core at the reset stage registers and ``SeqStartLead``, with ``LossMask`` 0 and a
+       step 0 dwell of 20 ms, and the IDU's and loop engine's events forced onto the sequencer's
+       ports. The task starts 16 samples before a millisecond tick, so the commit of tracking step 1
+       is armed just after an NH20 boundary, and a loop fault follows in the next cycle. The wait
+       from the reacquisition's handoff request to the arm of its start must not exceed the 61 ms
+       computed above, and the start must not be refused. The test prints the measured wait on a line
+       beginning ``FIGURE``.
 
