@@ -337,13 +337,14 @@ follows.
 
 At the reset stage registers the longest wait comes when a loop fault ends tracking just after the
 commit of tracking step 1 was armed. That commit and the loss word both change the coherent lengths,
-so each is held for an NH20 boundary (up to 20 ms). A commit completes only when the loop engine has
-finished a packet of the new generation, which takes one coherent interval of the new length after
-the switch. The commit of step 1 therefore completes 20 ms after its switch, just after the NH20
-boundary that ends its first packet, so the loss word is armed too late for that boundary and is held
-for the next one, 20 ms later. The loss word completes with its first 1 ms packet. The
-reacquisition's handoff request is built in the millisecond of the fault, and its start commit can
-be armed only after the loss word has completed, up to 61 ms later. The loss word of a handoff
+so each is held for an NH20 boundary of the correlator array (up to 20 ms). A commit completes only
+when the loop engine has finished a packet of the new generation. The integration unit aligns its
+20 ms sums to the decided NH20 phase of the signal, which can lie up to 19 ms after the correlator's
+boundary, so the commit of step 1 completes 20 to 39 ms after its switch. The loss word is armed
+after that and is held for the correlator's second boundary after the switch of step 1, 40 ms after
+it, and it completes with its first 1 ms packet. The reacquisition's handoff request is built in the
+millisecond of the fault, and its start commit can be armed only after the loss word has completed,
+up to 61 ms later. The loss word of a handoff
 timeout keeps the lengths of the loss stage and is not held. The reset value of 65 ms (1,329,900
 samples) covers this wait with 4 ms for the handoff program, the copies and the old task's last code
 period. Host commits of the integration group and stage registers that make more commits change the
