@@ -57,7 +57,7 @@ package seq_ref_pkg;
     int reacquisitions = 2;
     int search_shift = 3;
     int loss_mask = 7;
-    longint start_lead = 920_700;
+    longint start_lead = 1_329_900;
     int search_bins = 5;
     logic [23:0] pull_in_word = 24'h83_0101;
     logic [23:0] nh20_word = 24'h81_0101;

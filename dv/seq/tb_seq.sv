@@ -1030,7 +1030,7 @@ module tb_seq
     csr_expect(SeqLossTime, 200);
     csr_expect(SeqSearchTimeout, 2000);
     csr_expect(SeqLimits, 32'h0703_0203);
-    csr_expect(SeqStartLead, 920_700);
+    csr_expect(SeqStartLead, 1_329_900);
     csr_expect(SeqSearchBins, 5);
     csr_expect(SeqPullInWord, 32'h8301_0100);
     csr_expect(SeqNh20Word, 32'h8101_0100);

@@ -131,7 +131,7 @@ module chp_seq_csr
       loss_time <= 16'd200;
       search_timeout <= 16'd2000;
       limits <= 32'h0703_0203;
-      start_lead <= 32'd920_700;
+      start_lead <= 32'd1_329_900;
       search_bins <= 6'd5;
       pull_in_word <= 24'h83_0101;
       nh20_word <= 24'h81_0101;
