@@ -15,9 +15,10 @@ channel's state word from SRAM, decides, and writes it back two cycles later. Th
 the stage, timers, counters, lock flags and start state of the channel. The last switch's generation
 and task number of each channel are kept in the anchor RAM (see `Anchor and reacquisition`_). Flops
 hold only the flags of each channel that must be seen for all channels at once. The engine keeps
-eight (the commit, handoff request and search request that are due, an abort, a host retask, an
-outstanding start, sequencer control and anchor recording), and the anchor and generator watch
-keeps three (anchor time recorded, anchor carrier word recorded, generator words written).
+nine (the commit, handoff request and search request that are due, an abort, a host retask, an
+outstanding start, sequencer control, anchor recording and an abort since the last start), and the
+anchor and generator watch keeps three (anchor time recorded, anchor carrier word recorded,
+generator words written).
 
 Stages
 ------
@@ -417,10 +418,8 @@ Whether a channel records its anchor is decided whenever its state word is writt
 tracking happens at least at every millisecond step. A change of ``LossMask`` therefore applies to
 the anchor from the channel's next step. The anchor RAM also holds the last switch of each channel.
 A switch is written in the cycle it arrives. An abort adds one to the generation and task number
-of the word and sets its after-abort mark in the last cycle of its engine task, which waits out a
-cycle that writes a switch. The next switch clears the mark, and because an aborted channel is idle,
-that switch is its next start. An anchor part waits for a cycle without either write and without a
-read of the same word. A dump or rate write that arrives while an older one of the
+of the word in the last cycle of its engine task, which waits out a cycle that writes a switch. An
+anchor part waits for a cycle without either write and without a read of the same word. A dump or rate write that arrives while an older one of the
 same kind is still waiting replaces it, so the anchor keeps the newer value.
 
 Narrow search

@@ -51,7 +51,7 @@ module chp_seq
   logic [NumChannels-1:0] anchor_valid;
   logic switch_write;
   channel_t switch_channel;
-  logic [16:0] switch_value;
+  logic [15:0] switch_value;
   logic generator_read;
   channel_t generator_channel;
   logic [2:0] generator_word;

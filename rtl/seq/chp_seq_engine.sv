@@ -37,7 +37,7 @@ module chp_seq_engine
     input  logic     [NumChannels-1:0] anchor_valid,
     output logic                       switch_write,
     output channel_t                   switch_channel,
-    output logic     [           16:0] switch_value,
+    output logic     [           15:0] switch_value,
     output logic                       generator_read,
     output channel_t                   generator_channel,
     output logic     [            2:0] generator_word,
@@ -100,6 +100,7 @@ module chp_seq_engine
   logic [NumChannels-1:0] abort_request;
   logic [NumChannels-1:0] retask_request;
   logic [NumChannels-1:0] controlled;
+  logic [NumChannels-1:0] after_abort;
 
   // Task in progress
   logic busy;
@@ -312,8 +313,7 @@ module chp_seq_engine
       && !(generator_index == 3'd7 && !generator_load)) && !abort_wait;
 
   // Count an abort into the channel's switch word as the correlator array counts it into the
-  // generation and task number, and mark the word until the next switch, which is a start because
-  // an aborted channel is idle
+  // generation and task number
   assign abort_step = compute && task_kind == TaskAbort && task_channel_ok;
 
   // Clear every channel's switch word during initialization, then write each switch and abort
@@ -325,10 +325,10 @@ module chp_seq_engine
     switch_value   = '0;
     if (init_done && switch_taken) begin
       switch_channel = ctrl.switch_event.channel;
-      switch_value   = {1'b0, ctrl.switch_event.generation, ctrl.switch_event.task_num};
+      switch_value   = {ctrl.switch_event.generation, ctrl.switch_event.task_num};
     end else if (init_done) begin
       switch_channel = task_channel;
-      switch_value   = {1'b1, switch_generation + 1'b1, switch_task + 1'b1};
+      switch_value   = {switch_generation + 1'b1, switch_task + 1'b1};
     end
   end
 
@@ -382,7 +382,7 @@ module chp_seq_engine
 
   assign switch_generation = switch_tag[TaskWidth+:GenerationWidth];
   assign switch_task = switch_tag[TaskWidth-1:0];
-  assign after_abort_here = !switch_caught && anchor_data[16];
+  assign after_abort_here = after_abort[task_channel];
 
   // Read the generator words of a search, waiting out a configuration write to the same word
   assign generator_channel = task_channel;
@@ -509,6 +509,7 @@ module chp_seq_engine
       retask_request <= '0;
       controlled <= '0;
       anchor_enable <= '0;
+      after_abort <= '0;
     end else begin
       // Note switches and aborts from the register file
       if (switch_taken && ctrl.switch_event.started) begin
@@ -524,7 +525,10 @@ module chp_seq_engine
 
       // Apply the task's decisions
       if (compute && task_channel_ok) begin
-        if (task_kind == TaskAbort) abort_request[task_channel] <= 1'b0;
+        if (task_kind == TaskAbort) begin
+          abort_request[task_channel] <= 1'b0;
+          after_abort[task_channel]   <= 1'b1;
+        end
         if (task_kind == TaskRetask) retask_request[task_channel] <= 1'b0;
         if (mark_commit) commit_due[task_channel] <= 1'b1;
         if (clear_commit || send_commit) commit_due[task_channel] <= 1'b0;
@@ -546,6 +550,9 @@ module chp_seq_engine
           anchor_enable[task_channel] <= next.stage == StageTrack
               && !(|(settings.loss_mask & ~next.locks));
         end
+      end
+      if (switch_taken && ctrl.switch_event.started) begin
+        after_abort[ctrl.switch_event.channel] <= 1'b0;
       end
     end
   end

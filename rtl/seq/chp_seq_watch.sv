@@ -26,10 +26,10 @@ module chp_seq_watch
     output logic     [           63:0] anchor_data,
     output logic     [NumChannels-1:0] anchor_valid,
 
-    // Last switch or abort of each channel, kept beside its anchor
+    // Last switch of each channel, kept beside its anchor
     input logic            switch_write,
     input channel_t        switch_channel,
-    input logic     [16:0] switch_value,
+    input logic     [15:0] switch_value,
 
     // Generator reads, refused in a cycle that writes the same word
     input  logic                          generator_read,
