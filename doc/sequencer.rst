@@ -781,10 +781,16 @@ budget is the plan's.
      - 14,642
      - 2,194
 
-The parts leave out about 75 cells of RAM wrappers and glue, which the total includes. The unit is
-within its budget by 358 cells. Of the flops, 528 are the eleven flags of each channel, and most
-of the rest hold the acquisition result, the commit, the handoff and search requests and the event
-record. About 380 cells are buffers that drive the constant bits of the event record port.
+The parts leave out about 75 cells of RAM wrappers and glue, which the total includes. Of the flops,
+528 were the eleven flags of each channel, and most of the rest hold the acquisition result, the
+commit, the handoff and search requests and the event record. About 380 cells are buffers that
+drive the constant bits of the event record port.
+
+The table was measured before the rule for records after an abort (`Records after an abort`_) was
+added. With it, the same target gave 15,511 standard cells and 2,258 flops for the whole unit, so
+the unit is now over its budget by 511 cells. Most of the growth is in the stage engine (7,571 cells
+in a run that kept the flag in the anchor RAM instead of a flop per channel). The unit was not
+synthesized again after ``SeqStartLead`` got its reset value of 65 ms.
 
 Reset
 -----
