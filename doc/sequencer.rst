@@ -15,9 +15,10 @@ channel's state word from SRAM, decides, and writes it back two cycles later. Th
 the stage, timers, counters, lock flags and start state of the channel. The last switch's generation
 and task number of each channel are kept in the anchor RAM (see `Anchor and reacquisition`_). Flops
 hold only the flags of each channel that must be seen for all channels at once. The engine keeps
-eight (the commit, handoff request and search request that are due, an abort, a host retask, an
-outstanding start, sequencer control and anchor recording), and the anchor and generator watch
-keeps three (anchor time recorded, anchor carrier word recorded, generator words written).
+nine (the commit, handoff request and search request that are due, an abort, a host retask, an
+outstanding start, sequencer control, anchor recording and an abort since the last start), and the
+anchor and generator watch keeps three (anchor time recorded, anchor carrier word recorded,
+generator words written).
 
 Stages
 ------
@@ -337,14 +338,20 @@ follows.
 
 At the reset stage registers the longest wait comes when a loop fault ends tracking just after the
 commit of tracking step 1 was armed. That commit and the loss word both change the coherent lengths,
-so each is held for an NH20 boundary (up to 20 ms) and completes up to 1 ms after its switch, when
-the units have taken a dump of the new generation. The reacquisition's handoff request is built in
-the same millisecond, and its start commit can be armed only after the loss word has completed, up
-to 41 ms later. The loss word of a handoff timeout keeps the lengths of the loss stage and is not
-held. The reset value of 45 ms (920,700 samples) covers this wait with 4 ms for the handoff program,
-the copies and the old task's last code period. Host commits of the integration group and stage
-registers that make more commits change the coherent lengths add held commits to the queue, and you
-must then raise ``SeqStartLead`` by 21 ms for each further held commit that can come before a start.
+so each is held for an NH20 boundary of the correlator array (up to 20 ms). A commit completes only
+when the loop engine has finished a packet of the new generation. The integration unit aligns its
+20 ms sums to the decided NH20 phase of the signal, which can lie up to 19 ms after the correlator's
+boundary, so the commit of step 1 completes 20 to 39 ms after its switch. The loss word is armed
+after that and is held for the correlator's second boundary after the switch of step 1, 40 ms after
+it, and it completes with its first 1 ms packet. The reacquisition's handoff request is built in the
+millisecond of the fault, and its start commit can be armed only after the loss word has completed,
+up to 61 ms later. The loss word of a handoff
+timeout keeps the lengths of the loss stage and is not held. The reset value of 65 ms (1,329,900
+samples) covers this wait with 4 ms for the handoff program, the copies and the old task's last code
+period. Host commits of the integration group and stage registers that make more commits change the
+coherent lengths add held commits to the queue. You must then raise ``SeqStartLead``, for each
+further held commit that can come before a start, by 20 ms and the longest coherent length that the
+commit can put in force.
 
 The sequencer does not check a handoff result against an error budget. It relies on the budget that
 the loop document gives for the handoff program, which the pull-in stage must cover: the code error
@@ -410,8 +417,9 @@ previous task.
 Whether a channel records its anchor is decided whenever its state word is written, which in
 tracking happens at least at every millisecond step. A change of ``LossMask`` therefore applies to
 the anchor from the channel's next step. The anchor RAM also holds the last switch of each channel.
-A switch is written in the cycle it arrives, and an anchor part waits for a cycle without a switch
-and without a read of the same word. A dump or rate write that arrives while an older one of the
+A switch is written in the cycle it arrives. An abort adds one to the generation and task number
+of the word in the last cycle of its engine task, which waits out a cycle that writes a switch. An
+anchor part waits for a cycle without either write and without a read of the same word. A dump or rate write that arrives while an older one of the
 same kind is still waiting replaces it, so the anchor keeps the newer value.
 
 Narrow search
@@ -442,6 +450,8 @@ clears the start of such a commit, so a start from before the abort never restar
 The sequencer commits the manual word at the second millisecond tick after the abort, when the abort
 has ended. A handoff result that arrives later for the channel is dropped, because the channel is
 manual or its tag has changed. A search result naming the channel is treated like any named result.
+Work that a host handoff command or a named result begins on the aborted channel is reported with
+the generation and task number of the abort, as described under `Records after an abort`_.
 
 Every switch that the register file forwards is reported done at once, because the sequencer holds
 no item of any generation. A switch that starts a task ends the sequencer's control of the channel
@@ -463,17 +473,21 @@ in ``SeqRecordDrops``.
      - Bits
      - Field
    * - 0
-     - 15:0
-     - ``flags``, 0
+     - 0
+     - ``AfterAbortBit``, the channel has been aborted since its last start (see below)
+   * - 0
+     - 15:1
+     - 0
    * - 0
      - 31:16
      - ``sequence_num``, sequencer records sent since reset, modulo 2^16 (the first is 0)
    * - 0
      - 39:32
-     - ``task_num`` of the channel's last switch as forwarded by the register file
+     - ``task_num`` of the channel's last switch as forwarded by the register file, or of its last
+       abort when ``AfterAbortBit`` is set
    * - 0
      - 47:40
-     - ``generation`` of the same switch
+     - ``generation`` of the same switch or abort
    * - 0
      - 55:48
      - ``channel``
@@ -519,6 +533,35 @@ in ``SeqRecordDrops``.
    * - 4 to 7
      - all
      - 0
+
+Records after an abort
+~~~~~~~~~~~~~~~~~~~~~~
+
+The correlator array moves an aborted channel to a fresh generation and task number, each one more
+than before, and the next start of the idle channel keeps that task number. The sequencer follows
+this without being told. From the abort until the next switch of the channel with ``started`` set,
+every record of the channel has ``AfterAbortBit`` set and carries the generation and task number of
+the channel's last switch, each plus one for every abort since that switch. The DMA writes such a
+record to memory like a record of a running task. A record built by the abort itself (cause 18)
+carries the numbers from before that abort, so the abort record of a running task carries the
+aborted task with the bit clear and is discarded by the DMA.
+
+The numbers equal those of the channel status after the abort, except when the abort meets a retask
+that has stopped its old task and not yet reached its start sample. The correlator array has then
+counted the stop as well, and the records carry a task number one less than the next start. They
+still never carry the aborted task's number.
+
+The bound checker asserts both halves of the rule on the record port. From the abort acknowledge to
+the next start, a record without ``AfterAbortBit`` never leaves for the channel, and from the
+acknowledge on, no record carries the task number of the task that was running when the channel was
+aborted.
+
+The rule gives every record of new work on an aborted idle channel the task number of the task it
+leads to. For example, a channel that ran task 5 reports its abort with task 5, which the DMA
+discards, and a later host handoff command reports the handoff stage with task 6 and
+``AfterAbortBit`` set. The start commit of that handoff starts task 6, and the records of pull-in
+and tracking carry task 6 with the bit clear. If the start is refused, the channel stays idle and
+its records keep the bit until a start arrives.
 
 Registers
 ---------
@@ -589,7 +632,7 @@ bits, and unlisted bits read as 0 and ignore writes.
    * - 0x28
      - ``SeqStartLead``
      - RW
-     - 920,700
+     - 1,329,900
      - Samples from building a handoff request to the start sample
    * - 0x2C
      - ``SeqSearchBins``
@@ -738,10 +781,16 @@ budget is the plan's.
      - 14,642
      - 2,194
 
-The parts leave out about 75 cells of RAM wrappers and glue, which the total includes. The unit is
-within its budget by 358 cells. Of the flops, 528 are the eleven flags of each channel, and most
-of the rest hold the acquisition result, the commit, the handoff and search requests and the event
-record. About 380 cells are buffers that drive the constant bits of the event record port.
+The parts leave out about 75 cells of RAM wrappers and glue, which the total includes. Of the flops,
+528 were the eleven flags of each channel, and most of the rest hold the acquisition result, the
+commit, the handoff and search requests and the event record. About 380 cells are buffers that
+drive the constant bits of the event record port.
+
+The table was measured before the rule for records after an abort (`Records after an abort`_) was
+added. With it, the same target gave 15,511 standard cells and 2,258 flops for the whole unit, so
+the unit is now over its budget by 511 cells. Most of the growth is in the stage engine (7,571 cells
+in a run that kept the flag in the anchor RAM instead of a flop per channel). The unit was not
+synthesized again after ``SeqStartLead`` got its reset value of 65 ms.
 
 Reset
 -----
@@ -790,9 +839,22 @@ drives random data on the idle stream, so that a field read after its transfer i
    * - ``seq_regs_commit``
      - The register file alone: a sequencer commit between two host writes and a later host commit,
        handoff starts of an idle and a running channel, and a start that waits out an abort
+   * - ``seq_after_abort``
+     - New work on aborted idle channels: a host handoff command on one and a named result on another,
+       a second abort during that work, and a channel aborted twice without a start. The records must
+       carry the abort's task number with ``AfterAbortBit`` up to the next start, and the task
+       number of that start without it after it.
    * - ``seq_top_handoff``
      - The single-antenna core at two slices, with the acquisition result and the handoff result
        forced onto the core's idle stream ends: named result, handoff start at the start sample,
        pull-in timeout, narrow search with the committed generator settings, search timeout, the
        manual word and an abort
+   * - ``seq_start_lead``
+     - The same core at the reset stage registers and ``SeqStartLead``, with ``LossMask`` 0 and a
+       step 0 dwell of 20 ms, and the IDU's and loop engine's events forced onto the sequencer's
+       ports. The task starts 16 samples before a millisecond tick, so the commit of tracking step 1
+       is armed just after an NH20 boundary, and a loop fault follows in the next cycle. The wait
+       from the reacquisition's handoff request to the arm of its start must not exceed the 61 ms
+       computed above, and the start must not be refused. The test prints the measured wait on a line
+       beginning ``FIGURE``.
 
