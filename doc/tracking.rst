@@ -72,12 +72,12 @@ correlator group is noted for restarts (see `Restarts and discarded intervals`_)
    * - 25
      - 3:0
      - ``PhaseLockShift``
-     - Smoothing shift ``sp`` of the phase lock detector
+     - Smoothing shift ``sp`` of the phase lock detector at 1 ms
      - 7
    * - 25
      - 7:4
      - ``FrequencyLockShift``
-     - Smoothing shift ``sf`` of the frequency lock detector
+     - Smoothing shift ``sf`` of the frequency lock detector at 1 ms
      - 8
    * - 26
      - 15:0
@@ -361,7 +361,7 @@ over (ii + qq)`` (0 when ``ii + qq`` is 0):
 
 ::
 
-   ph = ph + ((c - ph) >>> sp)       ph: 18 bits signed, LSB 2^-15
+   ph = ph + ((c - ph) >>> sp(L))    ph: 18 bits signed, LSB 2^-15
    locks.phase = (ph >= PhaseLockThreshold)
 
 A coarse-mode interval sets ``ph`` to 0 instead, because its prompt follows the sign hypothesis and
@@ -376,10 +376,26 @@ its size is doubled, and noise then gives the same mean in both forms:
 
    f  = 2 * |fll_error|     two-quadrant (FllDisc 1 or coarse mode)
    f  = |fll_error|         four-quadrant
-   fr = fr + ((f - fr) >>> sf)       fr: 18 bits signed
+   fr = fr + ((f - fr) >>> sf(L))    fr: 18 bits signed
    locks.frequency = (fr < FrequencyLockThreshold)
 
 The code lock detector compares the C/N0 estimate: ``locks.code = (cn0 >= CodeLockThreshold)``.
+
+The fields ``sp`` and ``sf`` give the smoothing of 1 ms intervals. An interval of ``L`` ms (the
+packet's ``length_ms``) is smoothed with the field reduced by the length class ``n(L)``, the bit index
+of the leading one of ``L``, and with 0 when the field is smaller:
+
+::
+
+   n(L)  = 0, 1, 2, 2, 3, 4, 5, 5, 6, 6   for L = 1, 2, 4, 5, 10, 20, 40, 60, 80, 100
+   sp(L) = max(sp - n(L), 0)
+   sf(L) = max(sf - n(L), 0)
+
+A field of ``s`` (with ``s >= n(L)``) therefore gives a time constant of ``2^s`` ms at 1 ms and
+between ``2^s`` and ``2^(s+1)`` ms at the other lengths (1.25 times ``2^s`` at 20 ms), so you set
+each field as the base-2 logarithm of the time constant in milliseconds, whatever coherent length the
+channel runs. The C/N0 estimator smooths blocks of ten dumps at every interval length, so
+``Cn0Shift`` is used as written.
 
 After a start, ``ph`` is 0 and ``fr`` is 16,384, the mean of ``f`` on noise alone, so every flag
 starts clear. A restart keeps them.
@@ -446,8 +462,8 @@ Reset lock settings
 
 The reset values of ``PageLockCtrl``, ``PageLockThresholds``, ``PageCn0Ctrl`` and ``IduNh20Ctrl`` are
 set so that noise alone never meets a sequencer stage's lock requirement within the stage's dwell,
-while a signal of 31 dB-Hz in each component (the pilot C/N0 that the estimator reads) locks in every
-stage. At the sequencer's reset settings the stages give the detectors these inputs:
+while a signal of 34 dB-Hz of total C/N0 (31 dB-Hz in each component, the pilot C/N0 that the
+estimator reads) locks in every stage. At the sequencer's reset settings the stages give the detectors these inputs:
 
 .. list-table::
    :header-rows: 1
@@ -485,7 +501,10 @@ deviation) of 9,459. Smoothing independent values with a weight of ``2^-s`` leav
 ``phi`` uniform, with a mean of 0 and a spread of 0.707. The wiped C/N0 ratio of noise has ``n / M``
 distributed as Beta(1, M - 1), with a mean of 1, a spread of 0.905 and ``P(n >= x) = (1 - x/M)^(M-1)``.
 For a prompt of signal-to-noise ratio ``rho`` (C/N0 times the interval) with the carrier phase at 0,
-the mean of ``c`` is ``1 - (1 - exp(-rho)) / rho``, which is 0.43 at 31 dB-Hz and 1 ms.
+the mean of ``c`` is ``1 - (1 - exp(-rho)) / rho``, which is 0.43 at 31 dB-Hz and 1 ms and 0.26 at
+28 dB-Hz. Because ``>>>`` rounds toward minus infinity, a smoothed detector settles about ``2^(s-1)``
+LSB below the mean of its input, which matters only for the frequency detector (128 at ``sf`` 8, 512
+at ``sf`` 10).
 
 .. list-table::
    :header-rows: 1

@@ -205,6 +205,14 @@ package idu_ref_pkg;
     return state + ((sample - state) >>> shift);
   endfunction
 
+  // Lock smoothing shift of an interval: the field less floor(log2(length in ms)), at least 0
+  function automatic int interval_shift(int shift, int length);
+    int reduced;
+    reduced = shift;
+    for (int span = 2; span <= length; span *= 2) reduced--;
+    return (reduced < 0) ? 0 : reduced;
+  endfunction
+
   typedef struct {
     bit known;
     int generation;
@@ -740,12 +748,14 @@ package idu_ref_pkg;
 
       // Lock detectors
       if (coarse) channels[c].phase_filter = 0;
-      else channels[c].phase_filter = smooth(channels[c].phase_filter, phase_ratio, cfg.phase_lock_shift);
+      else channels[c].phase_filter = smooth(channels[c].phase_filter, phase_ratio,
+                                                   interval_shift(cfg.phase_lock_shift, length));
       if (fll_valid) begin
         int size;
         size = (fll < 0) ? -fll : fll;
         if (cfg.fll_two_quadrant || coarse) size = 2 * size;
-        channels[c].frequency_filter = smooth(channels[c].frequency_filter, size, cfg.frequency_lock_shift);
+        channels[c].frequency_filter = smooth(channels[c].frequency_filter, size,
+                                              interval_shift(cfg.frequency_lock_shift, length));
       end
       locks.phase = channels[c].phase_filter >= cfg.phase_lock_threshold;
       locks.frequency = channels[c].frequency_filter < cfg.frequency_lock_threshold;

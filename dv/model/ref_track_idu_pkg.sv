@@ -132,6 +132,13 @@ package ref_track_idu_pkg;
     return int'(value);
   endfunction
 
+  // Lock smoothing shift of an interval: the field less floor(log2(length in ms)), at least 0
+  function automatic int interval_shift(int shift, int length);
+    int reduced = shift;
+    for (int span = 2; span <= length; span *= 2) reduced--;
+    return (reduced < 0) ? 0 : reduced;
+  endfunction
+
   // Supported coherent lengths, rounded down
   function automatic int data_length(int field);
     if (field >= 20) return 20;
@@ -600,11 +607,11 @@ package ref_track_idu_pkg;
       // Lock detectors
       lock_c = ratio(ii - qq, ii + qq);
       if (grid_of(channel, dump.generation).coarse) state.phase_lock = 0;
-      else state.phase_lock = state.phase_lock + ((longint'(lock_c) - state.phase_lock) >>> int'(lock_ctrl[3:0]));
+      else state.phase_lock = state.phase_lock + ((longint'(lock_c) - state.phase_lock) >>> interval_shift(int'(lock_ctrl[3:0]), state.length));
       if (fll_valid) begin
         longint size = magnitude_of(longint'(fll));
         if (fold) size = 2 * size;
-        state.frequency_lock = state.frequency_lock + ((size - state.frequency_lock) >>> int'(lock_ctrl[7:4]));
+        state.frequency_lock = state.frequency_lock + ((size - state.frequency_lock) >>> interval_shift(int'(lock_ctrl[7:4]), state.length));
       end
       packet.locks.phase = state.phase_lock >= longint'(shortint'(thresholds[15:0]));
       packet.locks.frequency = state.frequency_lock < longint'(thresholds[31:16]);

@@ -130,7 +130,7 @@ module chp_idu
 
   // Position, mode and grid decisions of the dump
   logic [4:0] epoch_mod20_q;
-  logic [6:0] length_q;
+  logic [IntervalMsWidth-1:0] length_q;
   logic [4:0] k_q;
   logic [4:0] j_q;
   logic [1:0] combine;
@@ -369,8 +369,8 @@ module chp_idu
     // Fold the FLL in coarse mode, whose sums change sign with the data chips
     job.fll_two_quadrant = slot_q.fll_two_quadrant || coarse;
     job.coarse = coarse;
-    job.phase_lock_shift = slot_q.phase_lock_shift;
-    job.frequency_lock_shift = slot_q.frequency_lock_shift;
+    job.phase_lock_shift = interval_shift(slot_q.phase_lock_shift, length_q);
+    job.frequency_lock_shift = interval_shift(slot_q.frequency_lock_shift, length_q);
     job.phase_lock_threshold = slot_q.phase_lock_threshold;
     job.frequency_lock_threshold = slot_q.frequency_lock_threshold;
     job.cn0_shift = slot_q.cn0_shift;

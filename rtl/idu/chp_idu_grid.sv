@@ -19,7 +19,7 @@ module chp_idu_grid
 
     // Position and mode of the dump
     output logic [4:0] epoch_mod20_q,
-    output logic [6:0] length_q,
+    output logic [IntervalMsWidth-1:0] length_q,
     output logic [4:0] k_q,
     output logic [4:0] j_q,
     output logic [1:0] combine,

@@ -31,6 +31,7 @@ package chp_idu_pkg;
   localparam int unsigned Nh20SumWidth = Nh20InputWidth + 5;
   localparam int unsigned Nh20PowerWidth = Nh20SumWidth + 4;
   localparam int unsigned Nh20EnergyWidth = Nh20PowerWidth;
+  localparam int unsigned IntervalMsWidth = 7;
   localparam int unsigned Nh20ThresholdWidth = 8;
   localparam int unsigned Nh20PeriodsWidth = 4;
   localparam int unsigned Nh20ThresholdReset = 152;
@@ -160,7 +161,7 @@ package chp_idu_pkg;
     logic fresh;
     logic interval_end;
     logic fll_valid;
-    logic [6:0] length_ms;
+    logic [IntervalMsWidth-1:0] length_ms;
     logic block_end;
     combined_sum_t early;
     combined_sum_t prompt;
@@ -430,6 +431,18 @@ package chp_idu_pkg;
     logic signed [FilterWidth+1:0] difference;
     difference = (FilterWidth + 2)'(sample) - (FilterWidth + 2)'(state);
     return state + FilterWidth'(difference >>> shift);
+  endfunction
+
+  // Shorten a lock smoothing shift by the position of the leading one of the interval length, so
+  // that the detector's time constant stays near 2^shift ms at every length
+  function automatic logic [LockShiftWidth-1:0] interval_shift(logic [LockShiftWidth-1:0] shift,
+                                                               logic [IntervalMsWidth-1:0] length_ms);
+    logic [LockShiftWidth-1:0] length_class;
+    length_class = '0;
+    for (int unsigned i = 1; i < IntervalMsWidth; i++) begin
+      if (length_ms[i]) length_class = LockShiftWidth'(i);
+    end
+    return (shift > length_class) ? shift - length_class : '0;
   endfunction
 
   // Base-2 logarithm of a positive value, ten fractional bits
