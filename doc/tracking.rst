@@ -383,16 +383,17 @@ The code lock detector compares the C/N0 estimate: ``locks.code = (cn0 >= CodeLo
 
 The fields ``sp`` and ``sf`` give the smoothing of 1 ms intervals. An interval of ``L`` ms (the
 packet's ``length_ms``) is smoothed with the field reduced by the length class ``n(L)``, the bit index
-of the leading one of ``L``, and with 0 when the field is smaller:
+of the leading one of ``L``, but never below 3, so that a detector averages several intervals and one
+interval alone never sets a flag. A field below 3 is used as written.
 
 ::
 
    n(L)  = 0, 1, 2, 2, 3, 4, 5, 5, 6, 6   for L = 1, 2, 4, 5, 10, 20, 40, 60, 80, 100
-   sp(L) = max(sp - n(L), 0)
-   sf(L) = max(sf - n(L), 0)
+   sp(L) = max(sp - n(L), min(sp, 3))
+   sf(L) = max(sf - n(L), min(sf, 3))
 
-A field of ``s`` (with ``s >= n(L)``) therefore gives a time constant of ``2^s`` ms at 1 ms and
-between ``2^s`` and ``2^(s+1)`` ms at the other lengths (1.25 times ``2^s`` at 20 ms), so you set
+A field of ``s`` (with ``s - n(L)`` at least 3) therefore gives a time constant of ``2^s`` ms at 1 ms
+and between ``2^s`` and ``2^(s+1)`` ms at the other lengths (1.25 times ``2^s`` at 20 ms), so you set
 each field as the base-2 logarithm of the time constant in milliseconds, whatever coherent length the
 channel runs. The C/N0 estimator smooths blocks of ten dumps at every interval length, so
 ``Cn0Shift`` is used as written.

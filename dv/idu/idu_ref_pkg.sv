@@ -205,12 +205,14 @@ package idu_ref_pkg;
     return state + ((sample - state) >>> shift);
   endfunction
 
-  // Lock smoothing shift of an interval: the field less floor(log2(length in ms)), at least 0
+  // Lock smoothing shift of an interval: the field less floor(log2(length in ms)), but not below 3
+  // or the field itself
   function automatic int interval_shift(int shift, int length);
     int reduced;
     reduced = shift;
     for (int span = 2; span <= length; span *= 2) reduced--;
-    return (reduced < 0) ? 0 : reduced;
+    if (reduced < 3) reduced = (shift < 3) ? shift : 3;
+    return reduced;
   endfunction
 
   typedef struct {

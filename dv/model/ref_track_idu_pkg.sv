@@ -132,11 +132,13 @@ package ref_track_idu_pkg;
     return int'(value);
   endfunction
 
-  // Lock smoothing shift of an interval: the field less floor(log2(length in ms)), at least 0
+  // Lock smoothing shift of an interval: the field less floor(log2(length in ms)), but not below 3
+  // or the field itself
   function automatic int interval_shift(int shift, int length);
     int reduced = shift;
     for (int span = 2; span <= length; span *= 2) reduced--;
-    return (reduced < 0) ? 0 : reduced;
+    if (reduced < 3) reduced = (shift < 3) ? shift : 3;
+    return reduced;
   endfunction
 
   // Supported coherent lengths, rounded down

@@ -32,6 +32,7 @@ package chp_idu_pkg;
   localparam int unsigned Nh20PowerWidth = Nh20SumWidth + 4;
   localparam int unsigned Nh20EnergyWidth = Nh20PowerWidth;
   localparam int unsigned IntervalMsWidth = 7;
+  localparam int unsigned MinLockShift = 3;
   localparam int unsigned Nh20ThresholdWidth = 8;
   localparam int unsigned Nh20PeriodsWidth = 4;
   localparam int unsigned Nh20ThresholdReset = 152;
@@ -434,15 +435,18 @@ package chp_idu_pkg;
   endfunction
 
   // Shorten a lock smoothing shift by the position of the leading one of the interval length, so
-  // that the detector's time constant stays near 2^shift ms at every length
+  // that the detector's time constant stays near 2^shift ms at every length. Stop at the smallest
+  // shift, so that a detector still smooths a few intervals and one interval never sets a flag.
   function automatic logic [LockShiftWidth-1:0] interval_shift(logic [LockShiftWidth-1:0] shift,
                                                                logic [IntervalMsWidth-1:0] length_ms);
     logic [LockShiftWidth-1:0] length_class;
+    logic [LockShiftWidth-1:0] smallest;
     length_class = '0;
     for (int unsigned i = 1; i < IntervalMsWidth; i++) begin
       if (length_ms[i]) length_class = LockShiftWidth'(i);
     end
-    return (shift > length_class) ? shift - length_class : '0;
+    smallest = (shift < LockShiftWidth'(MinLockShift)) ? shift : LockShiftWidth'(MinLockShift);
+    return (shift > length_class + smallest) ? shift - length_class : smallest;
   endfunction
 
   // Base-2 logarithm of a positive value, ten fractional bits
