@@ -107,9 +107,16 @@ module tb_idu #(
                                             "tracking step 1"};
   localparam bit [31:0] RunWords[RunStages] = '{32'h8301_0102, 32'h8101_0103, 32'h9101_0124,
                                                 32'h9114_1424};
-  localparam int RunDwells[RunStages] = '{1000, 200, 200, 200};
+  localparam int ResetDwells[RunStages] = '{1000, 200, 200, 200};
+  localparam int WeakDwells[RunStages] = '{3000, 200, 600, 600};
   localparam int RunDumps = 100_000;
   localparam real PromptNoise = 250_000.0;
+
+  // Lock settings of the statistics runs, the reset values or the weak-signal setting
+  bit weak_signal;
+  string setting_name;
+  int run_dwells[RunStages];
+  bit [31:0] lock_words[3];
 
   int run_stage[NumChannels];
   bit run_met[NumChannels];
@@ -124,6 +131,8 @@ module tb_idu #(
   longint run_decided[RunStages];
   longint run_searches[RunStages];
   longint run_dumps[RunStages];
+  longint run_size_sum[RunStages];
+  longint run_size_count[RunStages];
   int run_count[RunStages];
   int run_false[RunStages];
 
@@ -420,6 +429,10 @@ module tb_idu #(
     cfg_copy(c, pending);
     cfg_write(c, pending, 7, 32'h0000_2008);
     cfg_write(c, pending, 24, integ_word);
+    // Leave the lock words of the reset settings to the copy, as before the weak-signal setting
+    if (weak_signal) begin
+      for (int word = 0; word < 3; word++) cfg_write(c, pending, 25 + word, lock_words[word]);
+    end
     cfg_write(c, pending, 56, stage_word);
     cfg_write(c, pending, 57, 32'(phase));
     channels[c].nh_phase = phase;
@@ -531,15 +544,30 @@ module tb_idu #(
     return (total == 0) ? 0.0 : real'(count) / real'(total);
   endfunction
 
-  // Noise alone through every stage's settings at the reset lock settings. No run may meet its
-  // stage's lock requirement within the dwell.
+  // Lock settings of the statistics runs, and each stage's dwell at the sequencer settings that
+  // go with them
+  task automatic select_lock_setting(bit weak_setting);
+    weak_signal = weak_setting;
+    if (weak_setting) begin
+      setting_name = "the weak-signal lock setting";
+      lock_words = '{32'h0000_00A8, 32'h3A00_1000, 32'h1800_0003};
+      run_dwells = WeakDwells;
+    end else begin
+      setting_name = "the reset lock settings";
+      lock_words = '{32'h0000_0087, 32'h3600_1800, 32'h1A00_0003};
+      run_dwells = ResetDwells;
+    end
+  endtask
+
+  // Noise alone through every stage's settings. No run may meet its stage's lock requirement
+  // within the dwell.
   task automatic noise_lock_test();
-    $display("idu: noise-only runs, %0d dumps for each stage at the reset lock settings", RunDumps);
+    $display("idu: noise-only runs, at least %0d dumps for each stage at %s", RunDumps, setting_name);
     noise_sigma = PromptNoise;
     packet_ready_percent = 90;
     for (int stage = 0; stage < RunStages; stage++) begin
       int runs;
-      runs = RunDumps / RunDwells[stage];
+      runs = (RunDumps + run_dwells[stage] - 1) / run_dwells[stage];
       for (int first = 0; first < runs; first += NumChannels) begin
         int count;
         count = (runs - first < NumChannels) ? runs - first : NumChannels;
@@ -548,14 +576,14 @@ module tb_idu #(
           run_met[c] = 1'b0;
           start_plain(c, 32'h0001_0101, RunWords[stage], $urandom_range(19, 0), 0.0);
         end
-        for (int r = 0; r < RunDwells[stage]; r++) begin
+        for (int r = 0; r < run_dwells[stage]; r++) begin
           for (int c = 0; c < count; c++) send_dump(c, 1'b1);
         end
         drain();
         packet_ready_percent = 90;
         for (int c = 0; c < count; c++) begin
           run_count[stage]++;
-          run_dumps[stage] += RunDwells[stage];
+          run_dumps[stage] += run_dwells[stage];
           if (run_met[c]) run_false[stage]++;
           run_stage[c] = -1;
         end
@@ -567,14 +595,14 @@ module tb_idu #(
 
     foreach (RunNames[stage]) begin
       $display("FIGURE false_lock %s: %0d dumps in %0d runs of %0d ms, %0d decisions, code lock %0.2e, frequency lock %0.2e, phase lock %0.2e, all three %0.2e per decision, %0d of %0d NH20 searches decided",
-               RunNames[stage], run_dumps[stage], run_count[stage], RunDwells[stage],
+               RunNames[stage], run_dumps[stage], run_count[stage], run_dwells[stage],
                run_decisions[stage], rate(run_code[stage], run_decisions[stage]),
                rate(run_frequency[stage], run_decisions[stage]),
                rate(run_phase[stage], run_decisions[stage]),
                rate(run_all[stage], run_decisions[stage]), run_decided[stage],
                run_searches[stage]);
       $display("FIGURE false_lock %s: %0d of %0d noise-only runs met the stage's lock requirement within %0d ms",
-               RunNames[stage], run_false[stage], run_count[stage], RunDwells[stage]);
+               RunNames[stage], run_false[stage], run_count[stage], run_dwells[stage]);
       if (run_dumps[stage] < RunDumps) fail($sformatf("%s: only %0d dumps", RunNames[stage], run_dumps[stage]));
       if (run_false[stage] != 0) begin
         fail($sformatf("%s: %0d noise-only runs met the lock requirement", RunNames[stage],
@@ -584,18 +612,22 @@ module tb_idu #(
     noise_sigma = 400.0;
   endtask
 
-  // A 31 dB-Hz signal (each component) through pull-in, NH20 search and tracking as the sequencer
-  // steps it, at the reset lock settings. Tracking runs with the carrier phase held at 0, as a
-  // locked loop would keep it.
+  // A signal of a given total C/N0, split evenly between data and pilot, through pull-in, NH20
+  // search and tracking as the sequencer steps it. Tracking runs with the carrier phase held at 0,
+  // as a locked loop would keep it.
   task automatic signal_lock_test(real cn0_dbhz);
     int elapsed[NumChannels];
     int pull_in_ms[$];
     int search_ms[$];
+    int track_ms[$];
+    int total_ms[$];
+    int since_start[NumChannels];
+    bit tracked[NumChannels];
     int finished;
     real amplitude;
-    amplitude = PromptNoise * $sqrt(2.0 * (10.0 ** (cn0_dbhz / 10.0)) * 1.0e-3);
-    $display("idu: %0.1f dB-Hz on %0d channels through the stages at the reset lock settings",
-             cn0_dbhz, NumChannels);
+    amplitude = PromptNoise * $sqrt((10.0 ** (cn0_dbhz / 10.0)) * 1.0e-3);
+    $display("idu: %0.1f dB-Hz total C/N0 (%0.2f dB-Hz each component) on %0d channels through the stages at %s",
+             cn0_dbhz, cn0_dbhz - 10.0 * $log10(2.0), NumChannels, setting_name);
     noise_sigma = PromptNoise;
     packet_ready_percent = 90;
     for (int c = 0; c < NumChannels; c++) begin
@@ -603,6 +635,8 @@ module tb_idu #(
       run_met[c] = 1'b0;
       run_searched[c] = 1'b0;
       elapsed[c] = 0;
+      since_start[c] = 0;
+      tracked[c] = 1'b0;
       start_plain(c, 32'h0001_0101, RunWords[RunPullIn], $urandom_range(19, 0), amplitude);
     end
     finished = 0;
@@ -613,6 +647,12 @@ module tb_idu #(
         stage = run_stage[c];
         if (stage < 0) continue;
         elapsed[c]++;
+        since_start[c]++;
+        if (stage == RunTrack0 && run_met[c] && !tracked[c]) begin
+          track_ms.push_back(elapsed[c]);
+          total_ms.push_back(since_start[c]);
+          tracked[c] = 1'b1;
+        end
         if (stage == RunPullIn && run_met[c]) begin
           pull_in_ms.push_back(elapsed[c]);
           run_stage[c] = RunNh20;
@@ -627,10 +667,11 @@ module tb_idu #(
           end
           search_ms.push_back(elapsed[c]);
           run_stage[c] = RunTrack0;
+          run_met[c] = 1'b0;
           elapsed[c] = 0;
           channels[c].phase = 0.0;
           stage_commit(c, RunWords[RunTrack0], channels[c].nh_phase);
-        end else if ((stage == RunTrack0 || stage == RunTrack1) && elapsed[c] == RunDwells[stage]) begin
+        end else if ((stage == RunTrack0 || stage == RunTrack1) && elapsed[c] == run_dwells[stage]) begin
           if (!requirement_met(stage, run_locks[c])) begin
             fail($sformatf("channel %0d: locks %b at the end of the %s dwell", c, run_locks[c],
                            RunNames[stage]));
@@ -643,8 +684,8 @@ module tb_idu #(
             run_stage[c] = -1;
             finished++;
           end
-        end else if (elapsed[c] >= RunDwells[stage]) begin
-          fail($sformatf("channel %0d: no lock within the %0d ms dwell of %s", c, RunDwells[stage],
+        end else if (elapsed[c] >= run_dwells[stage]) begin
+          fail($sformatf("channel %0d: no lock within the %0d ms dwell of %s", c, run_dwells[stage],
                          RunNames[stage]));
           run_stage[c] = -1;
           finished++;
@@ -656,13 +697,23 @@ module tb_idu #(
     search_ms.sort();
     if (pull_in_ms.size() > 0) begin
       $display("FIGURE lock_time %0.1f dB-Hz: frequency lock in pull-in after %0d ms (median), %0d ms (longest), dwell %0d ms, %0d channels",
-               cn0_dbhz, pull_in_ms[pull_in_ms.size() / 2], pull_in_ms[$], RunDwells[RunPullIn],
+               cn0_dbhz, pull_in_ms[pull_in_ms.size() / 2], pull_in_ms[$], run_dwells[RunPullIn],
                pull_in_ms.size());
     end
     if (search_ms.size() > 0) begin
       $display("FIGURE lock_time %0.1f dB-Hz: NH20 phase decided after %0d ms (median), %0d ms (longest), dwell %0d ms",
-               cn0_dbhz, search_ms[search_ms.size() / 2], search_ms[$], RunDwells[RunNh20]);
+               cn0_dbhz, search_ms[search_ms.size() / 2], search_ms[$], run_dwells[RunNh20]);
     end
+    track_ms.sort();
+    total_ms.sort();
+    if (track_ms.size() > 0) begin
+      $display("FIGURE lock_time %0.1f dB-Hz: all three locks in tracking step 0 after %0d ms (median), %0d ms (longest), dwell %0d ms; from the start %0d ms (median), %0d ms (longest)",
+               cn0_dbhz, track_ms[track_ms.size() / 2], track_ms[$], run_dwells[RunTrack0],
+               total_ms[total_ms.size() / 2], total_ms[$]);
+    end
+    $display("FIGURE lock_time %0.1f dB-Hz: frequency detector input f averages %0.0f in pull-in and %0.0f in tracking step 0",
+             cn0_dbhz, rate(run_size_sum[RunPullIn], run_size_count[RunPullIn]),
+             rate(run_size_sum[RunTrack0], run_size_count[RunTrack0]));
     $display("FIGURE lock_time %0.1f dB-Hz: code lock %0.3f, frequency lock %0.3f, phase lock %0.3f of tracking step 0 decisions",
              cn0_dbhz, rate(run_code[RunTrack0], run_decisions[RunTrack0]),
              rate(run_frequency[RunTrack0], run_decisions[RunTrack0]),
@@ -1019,6 +1070,14 @@ module tb_idu #(
           run_met[c] = 1'b1;
         end
         run_locks[c] = packets.payload.locks;
+        // Sum the frequency detector's input, doubled in the two-quadrant coarse stages
+        if (packets.payload.disc_valid.fll) begin
+          longint size;
+          size = (packets.payload.fll_error < 0) ? -longint'(packets.payload.fll_error)
+                                                 : longint'(packets.payload.fll_error);
+          run_size_sum[stage] += (stage <= RunNh20) ? 2 * size : size;
+          run_size_count[stage]++;
+        end
       end
     end
     if (!rst && events.valid && events.ready && events.payload.kind == EventNh20Found) begin
@@ -1219,11 +1278,15 @@ module tb_idu #(
     dump_records.dropped = 1'b0;
 
     for (int c = 0; c < NumChannels; c++) run_stage[c] = -1;
+    select_lock_setting(1'b0);
     reset_all(5);
 
     if ($test$plusargs("noise_locks") || $test$plusargs("signal_locks")) begin
+      real cn0_total;
+      select_lock_setting($test$plusargs("weak_signal"));
+      if (!$value$plusargs("cn0_total=%f", cn0_total)) cn0_total = 31.0;
       if ($test$plusargs("noise_locks")) noise_lock_test();
-      else signal_lock_test(31.0);
+      else signal_lock_test(cn0_total);
       if (errors == 0 && packets_checked > 0) begin
         $display("TEST PASSED");
       end else begin
