@@ -637,6 +637,10 @@ offset answers with an error. The unit has no soft reset. Change the timeouts, l
 registers only while no channel is under sequencer control, because a channel reads them at every
 transition.
 
+The reset timeouts and dwells suit satellites of 34 dB-Hz of total C/N0 or more. For weaker ones the
+tracking document gives a weak-signal setting, in which ``SeqPullInTimeout`` is 3000 and
+``SeqTrackDwell0`` and ``SeqLossTime`` are 600, together with the lock settings of the channel pages.
+
 Ports
 -----
 

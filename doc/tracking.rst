@@ -464,7 +464,8 @@ Reset lock settings
 The reset values of ``PageLockCtrl``, ``PageLockThresholds``, ``PageCn0Ctrl`` and ``IduNh20Ctrl`` are
 set so that noise alone never meets a sequencer stage's lock requirement within the stage's dwell,
 while a signal of 34 dB-Hz of total C/N0 (31 dB-Hz in each component, the pilot C/N0 that the
-estimator reads) locks in every stage. At the sequencer's reset settings the stages give the detectors these inputs:
+estimator reads) locks in every stage. At the sequencer's reset settings the stages give the
+detectors these inputs:
 
 .. list-table::
    :header-rows: 1
@@ -516,8 +517,8 @@ at ``sf`` 10).
      - Margin of the threshold
    * - Frequency
      - ``sf`` 8, threshold 0x3600 (13,824)
-     - ``fr`` mean 16,384, spread 418
-     - 6.1 spreads below the mean
+     - ``fr`` mean 16,256, spread 418
+     - 5.8 spreads below the mean
    * - Phase
      - ``sp`` 7, threshold 0x1800 (0.1875)
      - ``ph`` mean 0, spread 0.044
@@ -529,23 +530,26 @@ at ``sf`` 10).
    * - NH20 search
      - 4 periods, ``Nh20Threshold`` 0x98 (0.594)
      - ``P_p / E`` about 0.22 at every phase
-     - Above the largest ratio of noise, below the true phase at 31 dB-Hz
+     - Above the largest ratio of noise, below the true phase at 28 dB-Hz in the pilot
 
 The first C/N0 block after a start is not smoothed, so on noise alone it passes 26 dB-Hz with a
 probability of 0.64^9 (1.9 %) when wiped and more often in coarse mode, where the bias removal widens
 the spread. No stage requires the code flag alone, and the frequency flag, which every stage but the
 NH20 search requires, starts at the mean of noise. At 31 dB-Hz ``ph`` rises toward 0.43 once
 tracking starts it from 0, and both smoothed detectors take a good part of a dwell to lock.
-The smoothing shifts are shared by every interval length, so at 20 ms the detectors respond 20 times
-more slowly in time than at 1 ms.
+Tracking step 1 smooths its 20 ms intervals with ``sp(20)`` of 3 and ``sf(20)`` of 4 (160 ms and
+320 ms), so only a few intervals stand behind each decision, and noise alone passes the phase and
+frequency thresholds far more often there than at 1 ms. The step still needs all three flags, and
+the code flag of noise is rare.
 
-``make test`` measures the settings on the unit testbench. ``idu_noise_locks`` runs 100,000 noise-only
-dumps through the settings of each stage, in runs of one dwell from a start, and fails if any run
-meets its stage's lock requirement. ``idu_signal_locks`` takes 48 channels at 31 dB-Hz through the
-stages as the sequencer steps them, with the carrier phase held at 0 from tracking step 0 on, and
-fails unless every channel meets each requirement within its dwell.
+``make test`` measures the settings on the unit testbench. ``idu_noise_locks_reset`` runs at least
+100,000 noise-only dumps through the settings of each stage, in runs of one dwell from a start, and
+fails if any run meets its stage's lock requirement. ``idu_signal_locks_reset`` takes 48 channels at
+34 dB-Hz of total C/N0 through the stages as the sequencer steps them, with the carrier phase held at
+0 from tracking step 0 on, and fails unless every channel meets each requirement within its dwell.
+Because the phase is held, the phase lock figures leave out the jitter of a real loop.
 
-.. list-table:: Noise alone, per decision (``idu_noise_locks``)
+.. list-table:: Noise alone at the reset settings, per decision (``idu_noise_locks_reset``)
    :header-rows: 1
 
    * - Stage
@@ -575,11 +579,11 @@ fails unless every channel meets each requirement within its dwell.
    * - Tracking step 1
      - 4,526
      - 2.2e-4
-     - 0
-     - 0
+     - 1.4e-2
+     - 1.2e-1
      - 0 of 500
 
-.. list-table:: 31 dB-Hz on 48 channels (``idu_signal_locks``)
+.. list-table:: 34 dB-Hz of total C/N0 on 48 channels at the reset settings (``idu_signal_locks_reset``)
    :header-rows: 1
 
    * - Stage
@@ -588,8 +592,150 @@ fails unless every channel meets each requirement within its dwell.
      - Frequency lock after 219 ms (median) and 419 ms (longest)
    * - NH20 search
      - Correct phase decided after 87 ms (median) and 99 ms (longest)
+   * - Tracking step 0
+     - All three flags after 76 ms (median) and 120 ms (longest), 379 ms and 598 ms after the start
    * - Tracking steps 0 and 1
      - All three flags set at the end of each dwell on every channel
+
+Weak-signal setting
+-------------------
+
+At the reset settings a satellite of 31 dB-Hz of total C/N0 (28 dB-Hz in each component) does not
+reach frequency lock in the pull-in reliably. The doubled two-quadrant error ``f`` of its coarse-mode
+prompt averages 14,674 (measured by ``idu_signal_locks``) against 16,384 for noise, and with ``sf`` 8
+the spread of noise leaves no room for a threshold between the two. Run at 31 dB-Hz of total C/N0
+with the reset settings (``+cn0_total=31`` in place of 34.0103), the testbench of
+``idu_signal_locks_reset`` fails, with 20 of its 48 channels without frequency lock at the end of the
+1,000 ms pull-in dwell before it stops at its limit of errors.
+
+The setting below takes such a satellite through every stage to all three locks and keeps noise below
+every stage's lock requirement. It trades time to lock for sensitivity, so you use it for channels
+that are expected to be weak. Write the lock words to the page of every channel that uses it, and the
+sequencer registers while no channel is under sequencer control.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Field
+     - Reset
+     - Weak-signal setting
+   * - ``PageLockCtrl``
+     - ``PhaseLockShift``
+     - 7
+     - 8 (256 ms)
+   * - ``PageLockCtrl``
+     - ``FrequencyLockShift``
+     - 8
+     - 10 (1,024 ms)
+   * - ``PageLockThresholds``
+     - ``PhaseLockThreshold``
+     - 0x1800 (0.1875)
+     - 0x1000 (0.125)
+   * - ``PageLockThresholds``
+     - ``FrequencyLockThreshold``
+     - 0x3600 (13,824)
+     - 0x3A00 (14,848)
+   * - ``PageCn0Ctrl``
+     - ``Cn0Shift``
+     - 3
+     - 3
+   * - ``PageCn0Ctrl``
+     - ``CodeLockThreshold``
+     - 0x1A00 (26 dB-Hz)
+     - 0x1800 (24 dB-Hz)
+   * - ``IduNh20Ctrl``
+     - ``Nh20Periods``, ``Nh20Threshold``
+     - 4, 0x98
+     - 4, 0x98
+   * - ``SeqPullInTimeout``
+     -
+     - 1000
+     - 3000
+   * - ``SeqNh20Timeout``
+     -
+     - 200
+     - 200
+   * - ``SeqTrackDwell0``
+     -
+     - 200
+     - 600
+   * - ``SeqLossTime``
+     -
+     - 200
+     - 600
+
+The page words are 0x000000A8 (word 25), 0x3A001000 (word 26) and 0x18000003 (word 27).
+
+With ``sf`` 10 the frequency detector of noise settles at 15,872 (512 below 16,384, from the rounding
+of the shift) with a spread of 209, so the threshold of 14,848 is 4.9 spreads below it and about 3.3
+spreads above the weak signal's detector (14,162). A signal only has to cross the threshold once to
+end the pull-in, while noise must never cross it within the 3 s dwell. With ``sp`` 8 the phase detector of
+noise has a spread of 0.031 at 1 ms, so 0.125 is 4.0 spreads above its mean, and a 28 dB-Hz pilot,
+whose ``c`` averages 0.26 with the carrier phase held, passes it about 170 ms after tracking starts
+the detector from 0. The code threshold of 24 dB-Hz is ``mu`` = 2.81, 7.8 spreads above noise, where
+the pilot at 28 dB-Hz reads 4.48. The NH20 search decides at 31 dB-Hz of total C/N0 within one
+200 ms attempt at its reset settings. Tracking step 1 relies on needing all three flags, as at the
+reset settings, since its 20 ms intervals smooth with ``sp(20)`` of 4 and ``sf(20)`` of 6.
+
+``idu_noise_locks`` and ``idu_signal_locks`` (``make test``) measure the setting as the reset tests do,
+with the longer dwells, and ``idu_signal_locks`` runs 31 dB-Hz of total C/N0.
+
+.. list-table:: Noise alone at the weak-signal setting, per decision (``idu_noise_locks``)
+   :header-rows: 1
+
+   * - Stage
+     - Decisions
+     - Code lock
+     - Frequency lock
+     - Phase lock
+     - Runs meeting the requirement
+   * - Pull-in
+     - 102,000
+     - 4.9e-4
+     - 0
+     - 0
+     - 0 of 34
+   * - NH20 search
+     - 100,000
+     - 2.3e-2
+     - 0
+     - 0
+     - 0 of 500 (0 of 1,000 searches decided)
+   * - Tracking step 0
+     - 100,200
+     - 5.0e-3
+     - 0
+     - 0
+     - 0 of 167
+   * - Tracking step 1
+     - 4,849
+     - 2.7e-3
+     - 5.6e-3
+     - 9.7e-2
+     - 0 of 167
+
+.. list-table:: 31 dB-Hz of total C/N0 on 48 channels at the weak-signal setting (``idu_signal_locks``)
+   :header-rows: 1
+
+   * - Stage
+     - Result
+   * - Pull-in
+     - Frequency lock after 1,124 ms (median) and 2,426 ms (longest), dwell 3,000 ms
+   * - NH20 search
+     - Correct phase decided after 88 ms (median) and 176 ms (longest), dwell 200 ms
+   * - Tracking step 0
+     - All three flags after 163 ms (median) and 332 ms (longest), dwell 600 ms
+   * - From the start
+     - All three flags after 1,406 ms (median) and 2,621 ms (longest), against 379 ms and 598 ms at
+       the reset settings and 34 dB-Hz
+   * - Tracking steps 0 and 1
+     - All three flags set at the end of each dwell on every channel
+
+31 dB-Hz of total C/N0 is the lowest level, in steps of 1 dB, at which every channel locks at the
+weak-signal setting. Run at 30 dB-Hz (``+cn0_total=30`` in place of 31, same seed), the testbench of
+``idu_signal_locks`` fails, with two of its 48 channels without frequency lock at the end of the
+3,000 ms pull-in dwell and two without the phase flag at the end of the tracking step 0 dwell.
 
 NH20 search
 -----------
@@ -1114,9 +1260,12 @@ record. Assertions are on and the state starts random.
      - Dual build, random NH registers
    * - ``idu_single_random``
      - Single-antenna build
+   * - ``idu_noise_locks_reset``, ``idu_signal_locks_reset``
+     - Lock detectors and NH20 search at their reset settings, on noise alone and at 34 dB-Hz of
+       total C/N0 (see `Reset lock settings`_)
    * - ``idu_noise_locks``, ``idu_signal_locks``
-     - Lock detectors and NH20 search at their reset settings, on noise alone and at 31 dB-Hz (see
-       `Reset lock settings`_)
+     - The same at the weak-signal setting, on noise alone and at 31 dB-Hz of total C/N0 (see
+       `Weak-signal setting`_)
 
 ``idu_random`` also measures the longest wait of a dump with all 48 channels active and the packet
 sink always ready, which must be at most 31 cycles.
