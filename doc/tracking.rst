@@ -72,12 +72,12 @@ correlator group is noted for restarts (see `Restarts and discarded intervals`_)
    * - 25
      - 3:0
      - ``PhaseLockShift``
-     - Smoothing shift ``sp`` of the phase lock detector
+     - Smoothing shift ``sp`` of the phase lock detector at 1 ms
      - 7
    * - 25
      - 7:4
      - ``FrequencyLockShift``
-     - Smoothing shift ``sf`` of the frequency lock detector
+     - Smoothing shift ``sf`` of the frequency lock detector at 1 ms
      - 8
    * - 26
      - 15:0
@@ -361,7 +361,7 @@ over (ii + qq)`` (0 when ``ii + qq`` is 0):
 
 ::
 
-   ph = ph + ((c - ph) >>> sp)       ph: 18 bits signed, LSB 2^-15
+   ph = ph + ((c - ph) >>> sp(L))    ph: 18 bits signed, LSB 2^-15
    locks.phase = (ph >= PhaseLockThreshold)
 
 A coarse-mode interval sets ``ph`` to 0 instead, because its prompt follows the sign hypothesis and
@@ -376,10 +376,27 @@ its size is doubled, and noise then gives the same mean in both forms:
 
    f  = 2 * |fll_error|     two-quadrant (FllDisc 1 or coarse mode)
    f  = |fll_error|         four-quadrant
-   fr = fr + ((f - fr) >>> sf)       fr: 18 bits signed
+   fr = fr + ((f - fr) >>> sf(L))    fr: 18 bits signed
    locks.frequency = (fr < FrequencyLockThreshold)
 
 The code lock detector compares the C/N0 estimate: ``locks.code = (cn0 >= CodeLockThreshold)``.
+
+The fields ``sp`` and ``sf`` give the smoothing of 1 ms intervals. An interval of ``L`` ms (the
+packet's ``length_ms``) is smoothed with the field reduced by the length class ``n(L)``, the bit index
+of the leading one of ``L``, but never below 3, so that a detector averages several intervals and one
+interval alone never sets a flag. A field below 3 is used as written.
+
+::
+
+   n(L)  = 0, 1, 2, 2, 3, 4, 5, 5, 6, 6   for L = 1, 2, 4, 5, 10, 20, 40, 60, 80, 100
+   sp(L) = max(sp - n(L), min(sp, 3))
+   sf(L) = max(sf - n(L), min(sf, 3))
+
+A field of ``s`` (with ``s - n(L)`` at least 3) therefore gives a time constant of ``2^s`` ms at 1 ms
+and between ``2^s`` and ``2^(s+1)`` ms at the other lengths (1.25 times ``2^s`` at 20 ms), so you set
+each field as the base-2 logarithm of the time constant in milliseconds, whatever coherent length the
+channel runs. The C/N0 estimator smooths blocks of ten dumps at every interval length, so
+``Cn0Shift`` is used as written.
 
 After a start, ``ph`` is 0 and ``fr`` is 16,384, the mean of ``f`` on noise alone, so every flag
 starts clear. A restart keeps them.
@@ -446,8 +463,9 @@ Reset lock settings
 
 The reset values of ``PageLockCtrl``, ``PageLockThresholds``, ``PageCn0Ctrl`` and ``IduNh20Ctrl`` are
 set so that noise alone never meets a sequencer stage's lock requirement within the stage's dwell,
-while a signal of 31 dB-Hz in each component (the pilot C/N0 that the estimator reads) locks in every
-stage. At the sequencer's reset settings the stages give the detectors these inputs:
+while a signal of 34 dB-Hz of total C/N0 (31 dB-Hz in each component, the pilot C/N0 that the
+estimator reads) locks in every stage. At the sequencer's reset settings the stages give the
+detectors these inputs:
 
 .. list-table::
    :header-rows: 1
@@ -485,7 +503,10 @@ deviation) of 9,459. Smoothing independent values with a weight of ``2^-s`` leav
 ``phi`` uniform, with a mean of 0 and a spread of 0.707. The wiped C/N0 ratio of noise has ``n / M``
 distributed as Beta(1, M - 1), with a mean of 1, a spread of 0.905 and ``P(n >= x) = (1 - x/M)^(M-1)``.
 For a prompt of signal-to-noise ratio ``rho`` (C/N0 times the interval) with the carrier phase at 0,
-the mean of ``c`` is ``1 - (1 - exp(-rho)) / rho``, which is 0.43 at 31 dB-Hz and 1 ms.
+the mean of ``c`` is ``1 - (1 - exp(-rho)) / rho``, which is 0.43 at 31 dB-Hz and 1 ms and 0.26 at
+28 dB-Hz. Because ``>>>`` rounds toward minus infinity, a smoothed detector settles about ``2^(s-1)``
+LSB below the mean of its input, which matters only for the frequency detector (128 at ``sf`` 8, 512
+at ``sf`` 10).
 
 .. list-table::
    :header-rows: 1
@@ -496,8 +517,8 @@ the mean of ``c`` is ``1 - (1 - exp(-rho)) / rho``, which is 0.43 at 31 dB-Hz an
      - Margin of the threshold
    * - Frequency
      - ``sf`` 8, threshold 0x3600 (13,824)
-     - ``fr`` mean 16,384, spread 418
-     - 6.1 spreads below the mean
+     - ``fr`` mean 16,256, spread 418
+     - 5.8 spreads below the mean
    * - Phase
      - ``sp`` 7, threshold 0x1800 (0.1875)
      - ``ph`` mean 0, spread 0.044
@@ -509,23 +530,26 @@ the mean of ``c`` is ``1 - (1 - exp(-rho)) / rho``, which is 0.43 at 31 dB-Hz an
    * - NH20 search
      - 4 periods, ``Nh20Threshold`` 0x98 (0.594)
      - ``P_p / E`` about 0.22 at every phase
-     - Above the largest ratio of noise, below the true phase at 31 dB-Hz
+     - Above the largest ratio of noise, below the true phase at 28 dB-Hz in the pilot
 
 The first C/N0 block after a start is not smoothed, so on noise alone it passes 26 dB-Hz with a
 probability of 0.64^9 (1.9 %) when wiped and more often in coarse mode, where the bias removal widens
 the spread. No stage requires the code flag alone, and the frequency flag, which every stage but the
 NH20 search requires, starts at the mean of noise. At 31 dB-Hz ``ph`` rises toward 0.43 once
 tracking starts it from 0, and both smoothed detectors take a good part of a dwell to lock.
-The smoothing shifts are shared by every interval length, so at 20 ms the detectors respond 20 times
-more slowly in time than at 1 ms.
+Tracking step 1 smooths its 20 ms intervals with ``sp(20)`` of 3 and ``sf(20)`` of 4 (160 ms and
+320 ms), so only a few intervals stand behind each decision, and noise alone passes the phase and
+frequency thresholds far more often there than at 1 ms. The step still needs all three flags, and
+the code flag of noise is rare.
 
-``make test`` measures the settings on the unit testbench. ``idu_noise_locks`` runs 100,000 noise-only
-dumps through the settings of each stage, in runs of one dwell from a start, and fails if any run
-meets its stage's lock requirement. ``idu_signal_locks`` takes 48 channels at 31 dB-Hz through the
-stages as the sequencer steps them, with the carrier phase held at 0 from tracking step 0 on, and
-fails unless every channel meets each requirement within its dwell.
+``make test`` measures the settings on the unit testbench. ``idu_noise_locks_reset`` runs at least
+100,000 noise-only dumps through the settings of each stage, in runs of one dwell from a start, and
+fails if any run meets its stage's lock requirement. ``idu_signal_locks_reset`` takes 48 channels at
+34 dB-Hz of total C/N0 through the stages as the sequencer steps them, with the carrier phase held at
+0 from tracking step 0 on, and fails unless every channel meets each requirement within its dwell.
+Because the phase is held, the phase lock figures leave out the jitter of a real loop.
 
-.. list-table:: Noise alone, per decision (``idu_noise_locks``)
+.. list-table:: Noise alone at the reset settings, per decision (``idu_noise_locks_reset``)
    :header-rows: 1
 
    * - Stage
@@ -555,11 +579,11 @@ fails unless every channel meets each requirement within its dwell.
    * - Tracking step 1
      - 4,526
      - 2.2e-4
-     - 0
-     - 0
+     - 1.4e-2
+     - 1.2e-1
      - 0 of 500
 
-.. list-table:: 31 dB-Hz on 48 channels (``idu_signal_locks``)
+.. list-table:: 34 dB-Hz of total C/N0 on 48 channels at the reset settings (``idu_signal_locks_reset``)
    :header-rows: 1
 
    * - Stage
@@ -568,8 +592,150 @@ fails unless every channel meets each requirement within its dwell.
      - Frequency lock after 219 ms (median) and 419 ms (longest)
    * - NH20 search
      - Correct phase decided after 87 ms (median) and 99 ms (longest)
+   * - Tracking step 0
+     - All three flags after 76 ms (median) and 120 ms (longest), 379 ms and 598 ms after the start
    * - Tracking steps 0 and 1
      - All three flags set at the end of each dwell on every channel
+
+Weak-signal setting
+-------------------
+
+At the reset settings a satellite of 31 dB-Hz of total C/N0 (28 dB-Hz in each component) does not
+reach frequency lock in the pull-in reliably. The doubled two-quadrant error ``f`` of its coarse-mode
+prompt averages 14,674 (measured by ``idu_signal_locks``) against 16,384 for noise, and with ``sf`` 8
+the spread of noise leaves no room for a threshold between the two. Run at 31 dB-Hz of total C/N0
+with the reset settings (``+cn0_total=31`` in place of 34.0103), the testbench of
+``idu_signal_locks_reset`` fails, with 20 of its 48 channels without frequency lock at the end of the
+1,000 ms pull-in dwell before it stops at its limit of errors.
+
+The setting below takes such a satellite through every stage to all three locks and keeps noise below
+every stage's lock requirement. It trades time to lock for sensitivity, so you use it for channels
+that are expected to be weak. Write the lock words to the page of every channel that uses it, and the
+sequencer registers while no channel is under sequencer control.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Field
+     - Reset
+     - Weak-signal setting
+   * - ``PageLockCtrl``
+     - ``PhaseLockShift``
+     - 7
+     - 8 (256 ms)
+   * - ``PageLockCtrl``
+     - ``FrequencyLockShift``
+     - 8
+     - 10 (1,024 ms)
+   * - ``PageLockThresholds``
+     - ``PhaseLockThreshold``
+     - 0x1800 (0.1875)
+     - 0x1000 (0.125)
+   * - ``PageLockThresholds``
+     - ``FrequencyLockThreshold``
+     - 0x3600 (13,824)
+     - 0x3A00 (14,848)
+   * - ``PageCn0Ctrl``
+     - ``Cn0Shift``
+     - 3
+     - 3
+   * - ``PageCn0Ctrl``
+     - ``CodeLockThreshold``
+     - 0x1A00 (26 dB-Hz)
+     - 0x1800 (24 dB-Hz)
+   * - ``IduNh20Ctrl``
+     - ``Nh20Periods``, ``Nh20Threshold``
+     - 4, 0x98
+     - 4, 0x98
+   * - ``SeqPullInTimeout``
+     -
+     - 1000
+     - 3000
+   * - ``SeqNh20Timeout``
+     -
+     - 200
+     - 200
+   * - ``SeqTrackDwell0``
+     -
+     - 200
+     - 600
+   * - ``SeqLossTime``
+     -
+     - 200
+     - 600
+
+The page words are 0x000000A8 (word 25), 0x3A001000 (word 26) and 0x18000003 (word 27).
+
+With ``sf`` 10 the frequency detector of noise settles at 15,872 (512 below 16,384, from the rounding
+of the shift) with a spread of 209, so the threshold of 14,848 is 4.9 spreads below it and about 3.3
+spreads above the weak signal's detector (14,162). A signal only has to cross the threshold once to
+end the pull-in, while noise must never cross it within the 3 s dwell. With ``sp`` 8 the phase detector of
+noise has a spread of 0.031 at 1 ms, so 0.125 is 4.0 spreads above its mean, and a 28 dB-Hz pilot,
+whose ``c`` averages 0.26 with the carrier phase held, passes it about 170 ms after tracking starts
+the detector from 0. The code threshold of 24 dB-Hz is ``mu`` = 2.81, 7.8 spreads above noise, where
+the pilot at 28 dB-Hz reads 4.48. The NH20 search decides at 31 dB-Hz of total C/N0 within one
+200 ms attempt at its reset settings. Tracking step 1 relies on needing all three flags, as at the
+reset settings, since its 20 ms intervals smooth with ``sp(20)`` of 4 and ``sf(20)`` of 6.
+
+``idu_noise_locks`` and ``idu_signal_locks`` (``make test``) measure the setting as the reset tests do,
+with the longer dwells, and ``idu_signal_locks`` runs 31 dB-Hz of total C/N0.
+
+.. list-table:: Noise alone at the weak-signal setting, per decision (``idu_noise_locks``)
+   :header-rows: 1
+
+   * - Stage
+     - Decisions
+     - Code lock
+     - Frequency lock
+     - Phase lock
+     - Runs meeting the requirement
+   * - Pull-in
+     - 102,000
+     - 4.9e-4
+     - 0
+     - 0
+     - 0 of 34
+   * - NH20 search
+     - 100,000
+     - 2.3e-2
+     - 0
+     - 0
+     - 0 of 500 (0 of 1,000 searches decided)
+   * - Tracking step 0
+     - 100,200
+     - 5.0e-3
+     - 0
+     - 0
+     - 0 of 167
+   * - Tracking step 1
+     - 4,849
+     - 2.7e-3
+     - 5.6e-3
+     - 9.7e-2
+     - 0 of 167
+
+.. list-table:: 31 dB-Hz of total C/N0 on 48 channels at the weak-signal setting (``idu_signal_locks``)
+   :header-rows: 1
+
+   * - Stage
+     - Result
+   * - Pull-in
+     - Frequency lock after 1,124 ms (median) and 2,426 ms (longest), dwell 3,000 ms
+   * - NH20 search
+     - Correct phase decided after 88 ms (median) and 176 ms (longest), dwell 200 ms
+   * - Tracking step 0
+     - All three flags after 163 ms (median) and 332 ms (longest), dwell 600 ms
+   * - From the start
+     - All three flags after 1,406 ms (median) and 2,621 ms (longest), against 379 ms and 598 ms at
+       the reset settings and 34 dB-Hz
+   * - Tracking steps 0 and 1
+     - All three flags set at the end of each dwell on every channel
+
+31 dB-Hz of total C/N0 is the lowest level, in steps of 1 dB, at which every channel locks at the
+weak-signal setting. Run at 30 dB-Hz (``+cn0_total=30`` in place of 31, same seed), the testbench of
+``idu_signal_locks`` fails, with two of its 48 channels without frequency lock at the end of the
+3,000 ms pull-in dwell and two without the phase flag at the end of the tracking step 0 dwell.
 
 NH20 search
 -----------
@@ -1094,9 +1260,12 @@ record. Assertions are on and the state starts random.
      - Dual build, random NH registers
    * - ``idu_single_random``
      - Single-antenna build
+   * - ``idu_noise_locks_reset``, ``idu_signal_locks_reset``
+     - Lock detectors and NH20 search at their reset settings, on noise alone and at 34 dB-Hz of
+       total C/N0 (see `Reset lock settings`_)
    * - ``idu_noise_locks``, ``idu_signal_locks``
-     - Lock detectors and NH20 search at their reset settings, on noise alone and at 31 dB-Hz (see
-       `Reset lock settings`_)
+     - The same at the weak-signal setting, on noise alone and at 31 dB-Hz of total C/N0 (see
+       `Weak-signal setting`_)
 
 ``idu_random`` also measures the longest wait of a dump with all 48 channels active and the packet
 sink always ready, which must be at most 31 cycles.
