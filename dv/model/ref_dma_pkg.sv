@@ -30,6 +30,7 @@ package ref_dma_pkg;
   localparam logic [31:0] RingMapReset = 32'h3F9C;
   localparam logic [31:0] StatusReset = 32'h100;
   localparam int DropLimit = 16'hFFFF;
+  localparam int AfterAbortFlag = 0;
 
   // Cycles after a ring's error response in which a burst of the ring may still be presented,
   // counted to the cycle its address is first presented. The record of such a burst may have been
@@ -199,6 +200,11 @@ package ref_dma_pkg;
       return source == 0 || source == 2 || source == 3 || source == 4 || source == 6;
     endfunction
 
+    // A sequencer record of work begun after an abort is written whatever the channel's marks
+    static function bit after_abort(int source, record_t record);
+      return source == 6 && record.header.flags[AfterAbortFlag];
+    endfunction
+
     function void abort(int channel);
       abort_count[channel]++;
       aborting[channel] = 1;
@@ -212,13 +218,13 @@ package ref_dma_pkg;
     // Abort count of the record's channel at arrival, or -1 when it arrived during an abort
     function int arrival_mark(int source, record_t record);
       int channel = int'(record.header.channel);
-      if (!per_channel(source) || channel >= MaxChannels) return 0;
+      if (!per_channel(source) || channel >= MaxChannels || after_abort(source, record)) return 0;
       return aborting[channel] ? -1 : abort_count[channel];
     endfunction
 
     function bit abortable(int source, record_t record, int mark);
       int channel = int'(record.header.channel);
-      if (!per_channel(source) || channel >= MaxChannels) return 0;
+      if (!per_channel(source) || channel >= MaxChannels || after_abort(source, record)) return 0;
       return mark < 0 || mark != abort_count[channel];
     endfunction
 

@@ -55,10 +55,12 @@ always @(posedge clk) begin
     end
     if (dut.core.dump_records.valid) env.publish_record(2, dut.core.dump_records.record);
     if (dut.core.loop_records.valid) env.publish_record(3, dut.core.loop_records.record);
+    if (dut.core.seq_event_records.valid) env.publish_record(6, dut.core.seq_event_records.record);
     if (dut.core.measurement_records.dropped) env.publish_record_dropped(0);
     if (dut.core.timebase_event_records.dropped) env.publish_record_dropped(1);
     if (dut.core.dump_records.dropped) env.publish_record_dropped(2);
     if (dut.core.loop_records.dropped) env.publish_record_dropped(3);
+    if (dut.core.seq_event_records.dropped) env.publish_record_dropped(6);
     env.publish_end_of_cycle();
   end
 end
