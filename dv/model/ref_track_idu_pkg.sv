@@ -361,22 +361,7 @@ package ref_track_idu_pkg;
       // Take the sign hypothesis with the larger sum while the NH phase is unknown
       if (grid.coarse) coarse_mode(dump, data_re, data_im, pilot_re, pilot_im);
 
-      // Wait for the next interval start on the grid
-      if (!state.in_interval) begin
-        if ((length <= 20 && k % length == 0) || (length > 20 && k == 0)) begin
-          state.in_interval = 1;
-          state.length = length;
-          state.interval_dumps = 0;
-          state.periods = 0;
-          state.first_epoch = longint'(dump.epoch);
-          state.clear_sums();
-        end else begin
-          return;
-        end
-      end
-      state.interval_dumps++;
-
-      // Accumulate the C/N0 block
+      // Accumulate the C/N0 block, which does not wait for an interval
       q_re = combine == CombineData ? data_re[Prompt] : pilot_re[Prompt];
       q_im = combine == CombineData ? data_im[Prompt] : pilot_im[Prompt];
       if (grid.coarse) begin
@@ -402,6 +387,21 @@ package ref_track_idu_pkg;
           state.block_active = 0;
         end
       end
+
+      // Wait for the next interval start on the grid
+      if (!state.in_interval) begin
+        if ((length <= 20 && k % length == 0) || (length > 20 && k == 0)) begin
+          state.in_interval = 1;
+          state.length = length;
+          state.interval_dumps = 0;
+          state.periods = 0;
+          state.first_epoch = longint'(dump.epoch);
+          state.clear_sums();
+        end else begin
+          return;
+        end
+      end
+      state.interval_dumps++;
 
       // Accumulate the interval
       if (state.length <= 20) ends = k % state.length == state.length - 1;
