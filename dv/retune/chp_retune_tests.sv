@@ -1157,6 +1157,262 @@ package chp_retune_tests;
     bench.finish_tracking();
   endtask
 
+`ifdef CHP_KALMAN_MODEL
+  // Tracking scoreboard that predicts one channel's Kalman jobs, and the FLL jobs after them, with the
+  // loop engine's program model, so that its rate writes and loop records stay checked bit for bit
+  class kalman_scoreboard extends retune_scoreboard;
+    int kalman_channel = -1;
+    logic [31:0] globals[9];
+    logic [31:0] words[32];
+    bit kalman_active;
+    int kalman_jobs;
+    int long_jobs;
+
+    function new(chp_env env);
+      super.new(env);
+      foreach (words[k]) words[k] = '0;
+      kalman_active = 0;
+    endfunction
+
+    virtual function void hardware_reset();
+      super.hardware_reset();
+      foreach (words[k]) words[k] = '0;
+      kalman_active = 0;
+    endfunction
+
+    virtual function void packet(packet_t item);
+      ref_track_loop_job job;
+      loop_model_pkg::slot_t slot;
+      loop_model_pkg::outcome_t result;
+      logic [31:0] control;
+      logic [31:0] stage_word;
+      int loop_type;
+      int spacing;
+      int channel = int'(item.channel);
+
+      super.packet(item);
+      if (channel != kalman_channel || jobs.size() == 0) return;
+      job = jobs[jobs.size()-1];
+      if (job.packet != item || job.outcome == JobStale) return;
+
+      // Loop type and slot of the packet's generation
+      control = slots.word(channel, item.generation, WordLoopCtrl);
+      stage_word = slots.word(channel, item.generation, PageSeqStage);
+      loop_type = stage_word[StageLoopOverrideBit] ? int'(stage_word[StageLoopTypeLsb+:3])
+                                                   : int'(control[LoopTypeLsb+:LoopTypeWidth]);
+      if (loop_type != int'(LoopKalman) && !kalman_active) return;
+      for (int k = 0; k < 16; k++) slot[k] = loop.gain(channel, item.generation, page_word_t'(40 + k));
+      slot[loop_model_pkg::SlotCarrierFreqIndex] = slots.word(channel, item.generation, PageCarrierFreq);
+      slot[loop_model_pkg::SlotCodeRateIndex] = slots.word(channel, item.generation, PageCodeRate);
+      spacing = int'(slots.word(channel, item.generation, PageCorrCtrl) >> SpacingLsb) & ((1 << SpacingWidth) - 1);
+
+      // Run the job on the full loop state, entering from the plain loop's state words
+      if (!kalman_active) begin
+        words[0] = loop.channels[channel].w;
+        words[1] = loop.channels[channel].a;
+        words[2] = loop.channels[channel].v;
+      end
+      result = loop_model_pkg::loop_reference::run_job(slot, globals, loop_type, spacing, words, kalman_active, item);
+      if (loop_type == int'(LoopKalman)) kalman_jobs++;
+      if (loop_type == int'(LoopKalman) && item.length_ms > 1) long_jobs++;
+      if (job.outcome == JobUnsupported) begin
+        loop.unsupported--;
+        loop.jobs++;
+      end
+
+      // Replace the plain loop's prediction
+      if (result.fault) begin
+        job.outcome = JobFault;
+        job.rate.carrier_freq = '0;
+        job.rate.code_rate = '0;
+      end else begin
+        job.outcome = JobWrote;
+        job.w = result.next.frequency;
+        job.a = result.next.rate;
+        job.v = result.next.bias;
+        job.c = result.code_doppler;
+        job.f = result.carrier;
+        job.rate.carrier_freq = result.carrier_freq;
+        job.rate.code_rate = result.code_rate;
+        loop.channels[channel].w = words[0];
+        loop.channels[channel].a = words[1];
+        loop.channels[channel].v = words[2];
+      end
+      if (job.has_record) begin
+        job.record.header.flags[FlagFault] = job.outcome == JobFault;
+        job.record.header.flags[FlagUnsupported] = 1'b0;
+        job.record.payload[0] = {job.rate.carrier_freq, job.rate.code_rate};
+        job.record.payload[3] = {job.w, job.a};
+        job.record.payload[4] = {job.v, job.c};
+        job.record.payload[5] = {job.f, 32'd0};
+      end
+    endfunction
+  endclass
+
+  // Phase measurement variance of the Kalman filter in cycles squared, for an interval at a C/N0
+  function automatic real phase_variance(real cn0_dbhz, int length_ms);
+    real snr = 2.0e-3 * real'(length_ms) * 10.0 ** (cn0_dbhz / 10.0);
+    return (1.0 + 1.0 / snr) / snr / (4.0 * 9.869604401089358);
+  endfunction
+
+  // Loop record fields of one channel as the host receives them
+  typedef struct {
+    generation_t generation;
+    int length_ms;
+    lock_flags_t locks;
+    longint sample_time;
+  } loop_lock_t;
+
+  // A channel tracking on the Kalman filter goes from 1 ms to 20 ms pilot intervals by a commit and
+  // must hold its phase, frequency and code locks through the first long intervals, with every job
+  // against the program model
+  task automatic test_kalman_length(chp_env env, string name);
+    track_bench bench = new(env, name);
+    kalman_scoreboard board = new(env);
+    run_log log = new(env);
+    int touched = 0;
+    int long_intervals = 2;
+    longint start = 24_000;
+    int prn = 3;
+    real doppler = -1_800.0;
+    // Count epochs from 90, so the switch at the correlator's NH20 boundary, which counts the task's
+    // dumps, lands 10 ms before the integration unit's next 20 ms interval start, and a C/N0 block
+    // runs while it waits
+    int epoch = 90;
+    loop_gains_t pull_in = fll_gains(40.0, 1.0e-3, 1, 20.0, CarrierAid);
+    loop_gains_t kalman = pull_in;
+    logic [31:0] integ_long = (int'(CombinePilot) << CombineLsb) | (20 << PilotMsLsb) | 1 | (32'd1 << DumpRecordBit);
+    real cn0_dbhz = 48.0;
+    loop_lock_t seen[$];
+    generation_t long_generation;
+    int long_records = 0;
+    longint first_locked = -1;
+    int short_locked = 0;
+    int unlocked = 0;
+    int overruns;
+    int missed;
+    int stale;
+
+    // Take the Kalman scoreboard in place of the plain one
+    foreach (env.subscribers[s]) if (env.subscribers[s] == bench.track) env.subscribers[s] = board;
+    bench.track = board;
+    board.kalman_channel = touched;
+    void'($value$plusargs("long_intervals=%d", long_intervals));
+    env.subscribe(log);
+    env.fe.noise_seed = {$urandom, $urandom} | 64'd1;
+    bench.prepare();
+
+    // Initial Doppler and Doppler-rate variances that cover the pull-in's residual error
+    env.host.write_ok(WindowLoop + 16'(LoopInitDoppler), fp32_from_real(25.0));
+    env.host.write_ok(WindowLoop + 16'(LoopInitRate), fp32_from_real(1000.0));
+    foreach (board.globals[k]) env.host.read_ok(WindowLoop + 16'(LoopClockH0) + 16'(4 * k), board.globals[k]);
+
+    env.memory.awready_percent = 50;
+    env.memory.wready_percent = 50;
+    bench.setup_rings(256);
+    bench.ring_service_loop(10_000);
+    void'(bench.satellite(prn, doppler, start, epoch, 0.15, cn0_dbhz));
+    bench.program_channel(touched, prn, doppler + 20.0, start, epoch, 32'd0, IntegRecorded, pull_in, 1);
+    log.clear();
+    log.enabled = 1;
+    env.host.start(touched);
+
+    // FLL pull-in, then the Kalman filter at 1 ms
+    bench.wait_sample(start + 8 * SamplesPerMs);
+    kalman.loop_type = int'(LoopKalman);
+    bench.program_loop(touched, kalman, 1);
+    bench.write_page(touched, PageKalmanFirst, fp32_from_real(KalmanDopplerRateNoise));
+    bench.write_page(touched, page_word_t'(PageKalmanFirst + 1), fp32_from_real(phase_variance(cn0_dbhz, 1)));
+    bench.write_page(touched, page_word_t'(PageKalmanFirst + 2), fp32_from_real(KalmanCodeVariance));
+    env.host.commit(touched, 3'b100);
+    bench.info($sformatf("channel %0d switched from the FLL to the Kalman filter at sample %0d", touched, bench.now()));
+
+    // Commit 20 ms pilot intervals, with the phase variance of 20 ms, a few dumps before an NH20 boundary
+    bench.wait_sample(start + 24 * SamplesPerMs);
+    while (log.dumps[touched].size() == 0 || (log.dumps[touched][log.dumps[touched].size()-1].epoch + 4) % 20 != 0)
+      env.cycles(64);
+    bench.write_page(touched, PageIntegCtrl, integ_long);
+    bench.write_page(touched, page_word_t'(PageKalmanFirst + 1), fp32_from_real(phase_variance(cn0_dbhz, 20)));
+    env.host.commit(touched, 3'b110);
+    bench.info($sformatf("channel %0d: 20 ms pilot intervals committed at sample %0d, epoch %0d", touched, bench.now(),
+                         log.dumps[touched][log.dumps[touched].size()-1].epoch));
+
+    // Run the long intervals
+    while (board.long_jobs < long_intervals && bench.now() < start + longint'(60 + 20 * long_intervals) * SamplesPerMs)
+      env.cycles(256);
+    bench.wait_samples(2 * SamplesPerMs);
+    env.fe.stop();
+    env.cycles(6_000);
+    log.enabled = 0;
+    bench.stop_ring_service();
+    env.memory.awready_percent = 100;
+    env.memory.wready_percent = 100;
+    bench.check_dma_counters();
+    bench.corr_counters(touched, overruns, missed, stale);
+    if (overruns != 0 || missed != 0)
+      chp_report::error(name, $sformatf("channel %0d: %0d dump overruns, %0d missed updates", touched, overruns,
+                                        missed));
+
+    // Where the new generation took over
+    foreach (log.dumps[touched][n]) begin
+      if (n > 0 && log.dumps[touched][n].generation != log.dumps[touched][n-1].generation)
+        bench.info($sformatf("channel %0d: generation %0d from the dump of epoch %0d", touched,
+                             log.dumps[touched][n].generation, log.dumps[touched][n].epoch));
+    end
+
+    // Lock flags of the touched channel's loop records, in the order the host received them
+    foreach (log.records[touched][n]) begin
+      record_t item = log.records[touched][n];
+      if (log.record_sources[touched][n] != 3) continue;
+      seen.push_back('{generation: item.header.generation, length_ms: int'(item.payload[2][31:25]),
+                       locks: lock_flags_t'(item.payload[2][21:19]), sample_time: longint'(item.time_stamp)});
+    end
+    long_generation = 0;
+    foreach (seen[n]) begin
+      if (seen[n].length_ms == 20) begin
+        long_generation = seen[n].generation;
+        break;
+      end
+    end
+
+    // The last 1 ms record on the filter must be locked, and every 20 ms record after it
+    for (int n = 0; n < seen.size(); n++) begin
+      bit all = seen[n].locks.phase && seen[n].locks.frequency && seen[n].locks.code;
+      if (all && first_locked < 0) begin
+        first_locked = seen[n].sample_time;
+        bench.info($sformatf("channel %0d: first loop record in all three locks at sample %0d", touched, first_locked));
+      end
+      if (seen[n].length_ms == 20) begin
+        long_records++;
+        bench.info($sformatf("channel %0d: 20 ms loop record %0d at sample %0d, locks phase %0d frequency %0d code %0d",
+                             touched, long_records, seen[n].sample_time, seen[n].locks.phase, seen[n].locks.frequency,
+                             seen[n].locks.code));
+        if (!all) unlocked++;
+      end else if (n + 1 < seen.size() && seen[n+1].length_ms == 20) begin
+        bench.info($sformatf("channel %0d: last 1 ms loop record at sample %0d, locks phase %0d frequency %0d code %0d",
+                             touched, seen[n].sample_time, seen[n].locks.phase, seen[n].locks.frequency,
+                             seen[n].locks.code));
+        short_locked = all;
+      end
+    end
+    if (!short_locked)
+      chp_report::error(name, $sformatf("channel %0d: not in phase, frequency and code lock on the last 1 ms Kalman step",
+                                        touched));
+    if (long_records < long_intervals)
+      chp_report::error(name, $sformatf("channel %0d: %0d loop records of 20 ms, %0d expected", touched, long_records,
+                                        long_intervals));
+    if (unlocked > 0)
+      chp_report::error(name, $sformatf("channel %0d: %0d of %0d loop records at 20 ms lost a lock after the change",
+                                        touched, unlocked, long_records));
+    if (board.kalman_jobs < 10 || board.long_jobs < long_intervals)
+      chp_report::error(name, $sformatf("channel %0d: %0d Kalman jobs, %0d of them at 20 ms, predicted", touched,
+                                        board.kalman_jobs, board.long_jobs));
+    bench.info($sformatf("channel %0d: %0d Kalman jobs predicted, %0d at 20 ms under generation %0d", touched,
+                         board.kalman_jobs, board.long_jobs, long_generation));
+    bench.finish_tracking();
+  endtask
+`endif
+
   task automatic run(chp_env env, string name, output bit found);
     retune_bench retune;
     found = 1;
@@ -1171,6 +1427,9 @@ package chp_retune_tests;
       "retune_nh20_commit": test_nh20_commit(env, name);
       "abort_queued_records": test_abort_records(env, name);
       "abort_copy_restart": test_abort_copy(env, name);
+`ifdef CHP_KALMAN_MODEL
+      "retune_kalman_length": test_kalman_length(env, name);
+`endif
       default: found = 0;
     endcase
     if (retune != null) retune.execute();

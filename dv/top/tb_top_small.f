@@ -16,6 +16,10 @@ dv/model/ref_track_loop_pkg.sv
 dv/model/ref_track_nco_pkg.sv
 dv/model/ref_dma_pkg.sv
 dv/model/ref_fe_pkg.sv
+dv/loop/loop_fp_ref_pkg.sv
++incdir+dv/loop
+dv/loop/loop_model_pkg.sv
++define+CHP_KALMAN_MODEL
 +incdir+dv/toptrack
 dv/toptrack/chp_track_tests.sv
 +define+CHP_TRACK_TESTS
