@@ -728,6 +728,295 @@ package chp_abort_tests;
     bench.finish_tracking();
   endtask
 
+  // Stage-change record of the sequencer as the host should receive it
+  typedef struct packed {
+    int channel;
+    int cause;
+    int old_stage;
+    int new_stage;
+    generation_t generation;
+    task_num_t task_num;
+    bit after_abort;
+  } stage_change_t;
+
+  // Switches, aborts and sequencer records of every channel, as the harness publishes them
+  class seq_work_log extends chp_subscriber;
+    chp_env env;
+    longint last_index;
+    switch_t last_switch[MaxChannels];
+    int aborts_since[MaxChannels];
+    switch_t starts[MaxChannels][$];
+    record_t records[$];
+
+    // Every channel leaves reset with generation 0 and task 0
+    function new(chp_env env);
+      this.env = env;
+      foreach (last_switch[c]) begin
+        last_switch[c] = '0;
+        aborts_since[c] = 0;
+      end
+    endfunction
+
+    virtual function void sample(rx_time_t index, bit epoch, sample_t i0, sample_t q0, sample_t i1, sample_t q1);
+      last_index = longint'(index);
+    endfunction
+
+    virtual function void switch_event(switch_t item);
+      int c = int'(item.channel);
+      last_switch[c] = item;
+      aborts_since[c] = 0;
+      if (item.started) starts[c].push_back(item);
+    endfunction
+
+    virtual function void abort(channel_t channel);
+      aborts_since[int'(channel)]++;
+    endfunction
+
+    virtual function void record(int source, record_t item);
+      if (source == 6) records.push_back(item);
+    endfunction
+
+    function int count(int channel, int cause);
+      int found = 0;
+      foreach (records[n])
+        if (int'(records[n].header.channel) == channel && int'(records[n].payload[0][20:16]) == cause) found++;
+      return found;
+    endfunction
+
+    // Tag of the channel's records until its next start: the last switch, one more for each abort since
+    function void tag(int channel, output generation_t generation, output task_num_t task_num);
+      generation = last_switch[channel].generation + generation_t'(aborts_since[channel]);
+      task_num = last_switch[channel].task_num + task_num_t'(aborts_since[channel]);
+    endfunction
+  endclass
+
+  // Abort two idle channels, then begin new work on one with a host handoff command and on the other
+  // with an acquisition result that names it, and check every stage-change record in host memory
+  task automatic test_abort_new_work(chp_env env, string name);
+    track_bench bench = new(env, name);
+    seq_work_log log = new(env);
+    int channels = env.num_channels;
+    int named = chp_random::range(0, channels - 1);
+    int commanded = (named + chp_random::range(1, channels - 1)) % channels;
+    int prn = chp_random::range(1, 10);
+    int other_prn = prn % 10 + 1;
+    real doppler = real'(chp_random::range(-2_000, 2_000));
+    longint start = 24_000;
+    int ready_percent = 100;
+    stage_change_t expected[$];
+    stage_change_t stored[$];
+    logic [15:0] sequence_nums[$];
+    longint stored_times[$];
+    generation_t generation;
+    task_num_t task_num;
+    logic [31:0] value;
+    logic [31:0] write_index;
+    logic [1:0] response;
+
+    // Keep only the DMA scoreboard, because the tracking and correlator models follow host commits alone
+    foreach (env.subscribers[s]) if (env.subscribers[s] == bench.track) env.subscribers[s] = log;
+    foreach (env.subscribers[s]) begin
+      if (env.subscribers[s] == bench.corr) begin
+        env.subscribers.delete(s);
+        break;
+      end
+    end
+    void'($value$plusargs("memory_ready_percent=%d", ready_percent));
+    bench.prepare();
+    void'(bench.satellite(prn, doppler, start, 0, 0.3, 50.0));
+    env.memory.awready_percent = ready_percent;
+    env.memory.wready_percent = ready_percent;
+    bench.setup_rings(256);
+    bench.ring_service_loop(4_000);
+    bench.info($sformatf("channel %0d gets a named result for PRN %0d at %0.0f Hz, channel %0d a handoff command, memory ready %0d %%",
+                         named, prn, doppler, commanded, ready_percent));
+
+    // Commit the generator settings that the handoff program reads, which switches no generation
+    for (int k = 0; k < 2; k++) begin
+      int c = k == 0 ? named : commanded;
+      int code = k == 0 ? prn : other_prn;
+      bench.write_page(c, PageXaTaps, 32'(XaTapsL5));
+      bench.write_page(c, PageXaInit, 32'(LfsrAllOnes));
+      bench.write_page(c, PageXbiTaps, 32'(XbTapsL5));
+      bench.write_page(c, PageXbiInit, 32'(chp_l5_code::xb_init(0, code)));
+      bench.write_page(c, PageXbqTaps, 32'(XbTapsL5));
+      bench.write_page(c, PageXbqInit, 32'(chp_l5_code::xb_init(1, code)));
+      bench.write_page(c, PageCodeLengths, (32'(XaShortCycle) << XaShortLsb) | 32'(CodeLength));
+      env.host.commit(c, 3'b111);
+    end
+
+    // Sequencer: a short start lead, and a pull-in timeout that outlasts the test
+    env.host.write_ok(WindowSeq + 16'(SeqStartLead), 32'(4 * SamplesPerMs));
+    env.host.write_ok(WindowSeq + 16'(SeqPullInTimeout), 32'd200);
+    env.host.write_ok(WindowSeq + 16'(SeqControl), 32'd1 << SeqAutoHandoffBit);
+    env.host.write_ok(WindowSeq + 16'(SeqStatus), 32'hFFFF_FFFF);
+    env.cycles(2_000);
+
+    // Abort both idle channels
+    for (int k = 0; k < 2; k++) begin
+      int c = k == 0 ? named : commanded;
+      logic [31:0] status;
+      env.host.abort(c);
+      for (int poll = 0; poll < 200; poll++) begin
+        env.host.channel_status(c, status);
+        if (!status[ChannelAbortBit]) break;
+        env.cycles(50);
+      end
+      log.tag(c, generation, task_num);
+      bench.info($sformatf("channel %0d aborted idle: status generation %0d task %0d, last switch generation %0d task %0d",
+                           c, status[ChannelGenerationLsb+:8], status[ChannelTaskLsb+:8],
+                           log.last_switch[c].generation, log.last_switch[c].task_num));
+      if (status[ChannelAbortBit] || status[ChannelRunningBit])
+        chp_report::error(name, $sformatf("channel %0d status %h after the abort", c, status));
+      if (status[ChannelGenerationLsb+:8] != generation || status[ChannelTaskLsb+:8] != task_num)
+        chp_report::error(name, $sformatf("channel %0d: status shows generation %0d task %0d after the abort, expected %0d and %0d",
+                                          c, status[ChannelGenerationLsb+:8], status[ChannelTaskLsb+:8], generation,
+                                          task_num));
+    end
+    env.cycles(3 * 81_840);
+
+    // Capture, load the code and search two bins in a job that names the first channel
+    env.host.write_ok(WindowSnapshot + 16'(chp_regs_pkg::SnapEvents), 32'hFFFF_FFFF);
+    env.host.write_ok(WindowSnapshot + 16'(chp_regs_pkg::SnapError), 32'hFFFF_FFFF);
+    env.host.write_ok(WindowSnapshot + 16'(chp_regs_pkg::SnapCaptureControl), 32'd0);
+    env.host.write_ok(WindowSnapshot + 16'(chp_regs_pkg::SnapCaptureLength), 32'(2 * CodeLength));
+    env.host.write_ok(WindowSnapshot + 16'(chp_regs_pkg::SnapCommand), 32'd1);
+    env.host.write_ok(WindowAcq + 16'(AcqXa), (32'(LfsrAllOnes) << AcqInitLsb) | 32'(XaTapsL5));
+    env.host.write_ok(WindowAcq + 16'(AcqXbi), (32'(chp_l5_code::xb_init(0, prn)) << AcqInitLsb) | 32'(XbTapsL5));
+    env.host.write_ok(WindowAcq + 16'(AcqXbq), (32'(chp_l5_code::xb_init(1, prn)) << AcqInitLsb) | 32'(XbTapsL5));
+    env.host.write_ok(WindowAcq + 16'(AcqCodeControl), (32'h0F << AcqCodeScaleLsb) | 32'd8);
+    env.host.write_ok(WindowAcq + 16'(AcqError), 32'hFFFF_FFFF);
+    env.host.write_ok(WindowAcq + 16'(AcqCommand), 32'd1 << AcqCommandCode);
+    for (int waited = 0; ; waited += 2_000) begin
+      logic [31:0] events;
+      env.host.read_ok(WindowAcq + 16'(AcqStatus), value);
+      env.host.read_ok(WindowSnapshot + 16'(chp_regs_pkg::SnapEvents), events);
+      if (value[AcqStatusCodeReadyBit] && !value[AcqStatusBusyBit] && events[0]) break;
+      if (waited >= 600_000) begin
+        chp_report::error(name, $sformatf("code spectrum or capture not ready, AcqStatus 0x%08h SnapEvents 0x%08h", value,
+                                          events));
+        break;
+      end
+      env.cycles(2_000);
+    end
+    env.host.write_ok(WindowAcq + 16'(AcqForwardScale), 32'h0F0);
+    env.host.write_ok(WindowAcq + 16'(AcqInverseScale), 32'h7F00);
+    env.host.write_ok(WindowAcq + 16'(AcqJobControl), (32'd1 << AcqBlocksLsb) | (32'd2 << AcqBinsLsb) |
+                      (32'd1 << AcqPowerShiftLsb) | (32'd14 << AcqProductShiftLsb));
+    env.host.write_ok(WindowAcq + 16'(AcqJobChannel), (32'd1 << AcqNamedBit) | 32'(named));
+    env.host.write_ok(WindowAcq + 16'(AcqFreqFirst), carrier_word(doppler));
+    env.host.write_ok(WindowAcq + 16'(AcqFreqStep), AcqFreqStepReset);
+    env.host.write_ok(WindowAcq + 16'(AcqStride), 32'(CodeLength));
+    env.host.write_ok(WindowAcq + 16'(AcqError), 32'hFFFF_FFFF);
+    log.tag(named, generation, task_num);
+    env.host.write_ok(WindowAcq + 16'(AcqCommand), 32'd1 << AcqCommandSearch);
+    expected.push_back('{named, 2, 0, 1, generation, task_num, 1});
+    expected.push_back('{named, 3, 1, 2, generation, task_num, 1});
+    bench.info($sformatf("search named to channel %0d started at sample %0d", named, log.last_index));
+
+    // Release the named channel once it is in pull-in, before its start sample
+    for (int waited = 0; log.count(named, 3) == 0 && waited < 2_000; waited++) env.cycles(1_000);
+    if (log.count(named, 3) == 0) chp_report::error(name, $sformatf("channel %0d: no handoff done after the named result", named));
+    log.tag(named, generation, task_num);
+    expected.push_back('{named, 20, 2, 0, generation, task_num, log.starts[named].size() == 0});
+    env.host.write_ok(WindowSeq + 16'(SeqCommand), (32'(SeqOpRelease) << SeqCommandOpLsb) | 32'(named));
+    bench.info($sformatf("channel %0d released at sample %0d, %0d starts seen", named, log.last_index,
+                         log.starts[named].size()));
+
+    // Hand off the other channel from the held result, and release it after its start
+    log.tag(commanded, generation, task_num);
+    env.host.write_ok(WindowSeq + 16'(SeqCommand), (32'(SeqOpHandoff) << SeqCommandOpLsb) | 32'(commanded));
+    expected.push_back('{commanded, 1, 0, 1, generation, task_num, 1});
+    expected.push_back('{commanded, 3, 1, 2, generation, task_num, 1});
+    bench.info($sformatf("handoff command for channel %0d at sample %0d", commanded, log.last_index));
+    for (int waited = 0; log.starts[commanded].size() == 0 && waited < 800; waited++) env.cycles(1_000);
+    if (log.starts[commanded].size() == 0) begin
+      chp_report::error(name, $sformatf("channel %0d: no start after the handoff command", commanded));
+    end else begin
+      switch_t first = log.starts[commanded][0];
+      bench.info($sformatf("channel %0d started at sample %0d with generation %0d task %0d", commanded, log.last_index,
+                           first.generation, first.task_num));
+      if (first.task_num != task_num)
+        chp_report::error(name, $sformatf("channel %0d: start with task %0d, its records of new work carried %0d",
+                                          commanded, first.task_num, task_num));
+    end
+    env.cycles(81_840);
+    log.tag(commanded, generation, task_num);
+    expected.push_back('{commanded, 20, 2, 0, generation, task_num, log.starts[commanded].size() == 0});
+    env.host.write_ok(WindowSeq + 16'(SeqCommand), (32'(SeqOpRelease) << SeqCommandOpLsb) | 32'(commanded));
+    env.cycles(2 * 81_840);
+    env.host.read_ok(WindowSeq + 16'(SeqStatus), value);
+    if (value[SeqStatusBits-1:0] != 0) chp_report::error(name, $sformatf("SeqStatus 0x%02h after the commands", value));
+
+    // Drain the records and check the DMA against its model
+    env.fe.stop();
+    env.cycles(6_000);
+    bench.stop_ring_service();
+    env.memory.awready_percent = 100;
+    env.memory.wready_percent = 100;
+    bench.check_dma_counters();
+
+    // Every stage-change record in the ring of sequencer events, in ring order
+    bench.dma_read(ref_dma_pkg::RingRegisters + 3 * ref_dma_pkg::RingStride + ref_dma_pkg::RingWriteIndex, write_index,
+                   response);
+    for (int slot = 0; slot < int'(write_index); slot++) begin
+      logic [63:0] word[4];
+      logic [39:0] address = RingBase[3] + 40'(slot * ref_dma_pkg::SlotBytes);
+      record_header_t header;
+      for (int n = 0; n < 4; n++) word[n] = env.memory.read64(address + 40'(8 * n));
+      header = record_header_t'(word[0]);
+      if (header.record_type != RecordEvent || word[2][3:0] != 4'(EventStageChange)) continue;
+      stored.push_back('{channel: int'(header.channel), cause: int'(word[2][20:16]), old_stage: int'(word[2][14:12]),
+                         new_stage: int'(word[2][10:8]), generation: header.generation, task_num: header.task_num,
+                         after_abort: header.flags[0]});
+      sequence_nums.push_back(header.sequence_num);
+      stored_times.push_back(longint'(word[1]));
+      bench.info($sformatf("record %0d: channel %0d cause %0d stage %0d to %0d, generation %0d task %0d, flags 0x%04h, sequence %0d, sample %0d",
+                           stored.size() - 1, header.channel, word[2][20:16], word[2][14:12], word[2][10:8],
+                           header.generation, header.task_num, header.flags, header.sequence_num, word[1]));
+      if (header.flags[15:1] != 0 || word[2][15] || word[2][26:24] != 0 || word[2][35:32] != 0 || word[2][43:40] != 0 ||
+          word[2][63:48] != 0 || word[3] != 0)
+        chp_report::error(name, $sformatf("record %0d: flags 0x%04h, word 2 0x%016h, word 3 0x%016h", stored.size() - 1,
+                                          header.flags, word[2], word[3]));
+    end
+
+    // Against the model, in order, none missing
+    foreach (expected[k]) begin
+      stage_change_t e = expected[k];
+      bench.info($sformatf("expected %0d: channel %0d cause %0d stage %0d to %0d, generation %0d task %0d, after abort %0d",
+                           k, e.channel, e.cause, e.old_stage, e.new_stage, e.generation, e.task_num, e.after_abort));
+      if (k >= stored.size()) begin
+        chp_report::error(name, $sformatf("record %0d missing: channel %0d cause %0d, generation %0d task %0d", k,
+                                          e.channel, e.cause, e.generation, e.task_num));
+      end else if (stored[k] != e) begin
+        chp_report::error(name, $sformatf("record %0d: channel %0d cause %0d stage %0d to %0d generation %0d task %0d after abort %0d, expected channel %0d cause %0d stage %0d to %0d generation %0d task %0d after abort %0d",
+                                          k, stored[k].channel, stored[k].cause, stored[k].old_stage, stored[k].new_stage,
+                                          stored[k].generation, stored[k].task_num, stored[k].after_abort, e.channel,
+                                          e.cause, e.old_stage, e.new_stage, e.generation, e.task_num, e.after_abort));
+      end
+    end
+    if (stored.size() > expected.size())
+      chp_report::error(name, $sformatf("%0d stage-change records in memory, %0d expected", stored.size(),
+                                        expected.size()));
+    foreach (sequence_nums[k]) begin
+      if (sequence_nums[k] != 16'(k) || (k > 0 && stored_times[k] < stored_times[k-1]))
+        chp_report::error(name, $sformatf("record %0d: sequence %0d at sample %0d", k, sequence_nums[k], stored_times[k]));
+    end
+
+    // What the sequencer offered, against the same list
+    foreach (log.records[n])
+      bench.info($sformatf("offered %0d: channel %0d cause %0d, generation %0d task %0d, flags 0x%04h, sequence %0d", n,
+                           log.records[n].header.channel, log.records[n].payload[0][20:16],
+                           log.records[n].header.generation, log.records[n].header.task_num, log.records[n].header.flags,
+                           log.records[n].header.sequence_num));
+    env.host.read_ok(WindowSeq + 16'(SeqTransitions), value);
+    bench.info($sformatf("%0d records offered by the sequencer (SeqTransitions %0d), %0d stage changes in memory, %0d expected",
+                         log.records.size(), value, stored.size(), expected.size()));
+    if (int'(value) != expected.size() || log.records.size() != expected.size())
+      chp_report::error(name, $sformatf("SeqTransitions %0d and %0d records offered, %0d expected", value,
+                                        log.records.size(), expected.size()));
+  endtask
+
   task automatic run(chp_env env, string name, output bit found);
     found = 1;
     case (name)
@@ -736,6 +1025,7 @@ package chp_abort_tests;
       "abort_slave": test_abort_pair(env, name, 1);
       "cn0_truth": test_cn0_truth(env, name);
       "abort_dump_waiting": test_abort_dump_waiting(env, name);
+      "abort_new_work": test_abort_new_work(env, name);
       default: found = 0;
     endcase
   endtask
