@@ -73,6 +73,9 @@ each field has at most 16 significant bits and the scale is a power of two.
    * - ``len``
      - ``length_ms``
      - ms
+   * - ``lenn``
+     - Length of the channel's next interval (see `Next interval`_), read by the Kalman step only
+     - ms
 
 The meaning and scaling of the discriminators are given in the tracking document. The frequency
 discriminator measures the change of the prompt angle over one interval, so the engine converts it
@@ -124,7 +127,8 @@ aiding applies to all of it.
 Loop configuration words
 ------------------------
 
-The engine keeps page words 40 to 55 and two words of the correlator group per slot. Gains are
+The engine keeps page words 40 to 55, two words of the correlator group and one of the integration
+group per slot. Gains are
 binary32. Word 40 is an integer control word. Every word resets to zero, which gives an FLL with all
 gains zero, so the rates stay at their start values until firmware writes gains.
 
@@ -205,8 +209,10 @@ gains zero, so the rates stay at their start values until firmware writes gains.
      - Start code rate word, read by the seed program
      - chips per sample × 2^32
 
-The engine also stores ``PageCorrCtrl`` (word 7) and ``PageSeqStage`` (word 56) whole in each slot
-(slot words 18 and 19), and a job uses their spacing field and loop override. When
+The engine also stores ``PageCorrCtrl`` (word 7), ``PageSeqStage`` (word 56) and ``PageIntegCtrl``
+(word 24) whole in each slot (slot words 18, 19 and 20). A job uses the spacing field and the loop
+override, and the coherent-length fields of words 24 and 56 give the length of the next interval
+(see `Next interval`_). When
 ``StageLoopOverrideBit`` is set in the slot's stage word, the job runs the loop type in ``StageLoopTypeLsb`` instead of the one in ``PageLoopCtrl``,
 and all other fields of ``PageLoopCtrl`` still apply. Every slot reads as the page reset values
 (spacing 8, no override) until it is written or copied into.
@@ -541,28 +547,56 @@ Rates
 The new rates take effect one dump after the end of the interval, ``ds = T/2 + d`` after the state's
 reference time (``d`` = 1 ms). The step predicts both errors to that point with the replica rates
 already written (the lead weights are ``lead2`` on ``u2`` and ``lead1`` on ``u1``, in ms, which add up
-to ``ds``) and chooses rates that cancel the errors over the next ``T`` seconds:
+to ``ds``) and chooses rates that cancel the errors over the next interval, ``Tn`` seconds long:
 
 ::
 
    Lp  = lead2 u2 + lead1 u1,   Lc = lead2 c2 + lead1 c1
    e   = phi+ + f+ ds + r+ ds^2/2 - Lp
    t   = tau+ + A (f+ ds + r+ ds^2/2) - Lc
-   fm  = f+ + r+ (ds + T/2)
-   u   = fm + e / T                   (carrier Doppler, Hz)
-   c   = A fm + t / T                 (code Doppler, chips/s)
+   fm  = f+ + r+ (ds + Tn/2)
+   u   = fm + e / Tn                  (carrier Doppler, Hz)
+   c   = A fm + t / Tn                (code Doppler, chips/s)
    carrier_freq = fix(u * k_rate),  code_rate = (fix(c * k_rate) + 2^31) mod 2^32
 
-The rates assume that the next interval has the length of this one, because the engine does not
-know the next length until its packet arrives. At a change to a longer interval, the rate of the last
-short step therefore stays in force for the whole first long interval and one dump more, and its
-phase correction ``e / T`` moves the phase by ``e (T_new + d) / T`` instead of ``e``. From 1 ms to
-20 ms that is 21 times the last predicted error, which the first long step measures and removes. At
-a change to a shorter interval the first short step follows within one dump. The step stores the
-state, the ten covariance terms, ``T/2``, ``hist3`` and ``tail``, and shifts ``u`` and ``c`` into the
-histories.
+The new rates stay in force from ``ds`` until the rates of the next step take effect, ``Tn`` later.
+``Tn`` is ``lenn * k_ms``, so the rates steer the errors out over that interval whatever its
+length. When the length does not change, ``Tn`` equals ``T`` bit for bit and the equations above
+give the rates of a step that assumed the same length again. At a change from 1 ms to 20 ms the last
+1 ms step therefore spreads its phase correction over the 20 ms interval that follows, and at a
+change from 20 ms to 1 ms the last 20 ms step removes its predicted error within the first 1 ms
+interval. The step stores the state, the ten covariance terms, ``T/2``, ``hist3`` and ``tail``, and
+shifts ``u`` and ``c`` into the histories. The next step's prediction takes the replica's advance
+from these histories and the two lengths, so it needs no record of ``Tn``.
 The loop record of a Kalman job carries ``f+`` and ``r+`` in payload word 3, ``phi+`` and the code
 Doppler in NCO units in word 4, and ``u`` in word 5.
+
+Next interval
+~~~~~~~~~~~~~
+
+A change of coherent length comes with a commit, so the length of the next interval is known from
+the slot of the new generation once the channel has switched. The engine keeps one bit per channel,
+the slot (``generation[0]``) of the last switch event it received for the channel, started or not.
+When a job is taken and its packet's slot differs from that bit, the interval after the packet runs
+under the other slot. If the other slot has been filled since reset, the job then reads its
+``PageSeqStage`` and ``PageIntegCtrl`` words, in the two cycles before its own three slot reads, and
+derives ``lenn`` from them exactly as the integration unit derives the interval length (see the
+tracking document):
+
+* The stage fields ``StageDataMs``, ``StagePilotMs`` and ``StageCombine`` replace ``DataMs``,
+  ``PilotMs`` and ``Combine`` when they are not 0, and a ``Combine`` of 3 is read as 2.
+* In pilot-only mode (``Combine`` = 1) the length is the pilot length, otherwise the data length.
+* The length is rounded down to a supported value (1, 2, 5, 10 or 20 ms for data, 1, 2, 4, 5, 10,
+  20, 40, 60, 80 or 100 ms for pilot), and 0 is read as 1.
+
+In every other case ``lenn`` is the packet's ``length_ms``. The two extra reads add two cycles to the
+job, and only the constant-bandwidth programs of such a job ignore ``lenn``.
+
+The switch of a commit is reported at the dump boundary where the new generation begins, and the
+register file forwards it to this engine within a few cycles. The last packet of the old
+generation needs the dump that ends at that boundary, and the integration unit offers it about 60
+cycles after that dump. The switch is therefore in when the job of that packet is taken. A switch
+that arrives after the take is not seen by the job, which then assumes that the length stays.
 
 Global parameters
 ~~~~~~~~~~~~~~~~~
@@ -956,9 +990,11 @@ than the one the channel's last seed ran for, or which arrives before any seed s
 an older task: it writes nothing and is counted in ``LoopStale``.
 
 A job reads its slot over its whole length: ``PageCorrCtrl``, ``PageSeqStage`` and ``PageLoopCtrl``
-in the three cycles after it is taken, and the gains and Kalman words when its program loads them,
+in the three cycles after it is taken (after the two reads of the next slot, see `Next interval`_),
+and the gains and Kalman words when its program loads them,
 up to the end of the job. Every field that a job uses is therefore taken from the slot of its
-packet's generation as the slot stood when the job was taken. To keep it so, from the cycle a job is
+packet's generation as the slot stood when the job was taken. The two words of the next slot are
+not held, because that slot is the active one, which a commit does not write while the channel runs. To keep it so, from the cycle a job is
 taken until it ends, the engine holds ``cfg.ready`` low for a ``CfgWrite`` of a kept word or a
 ``CfgCopy`` addressed to that channel and slot, and it takes no job whose slot a copy is still
 writing. A write held in this way applies to the next job that reads the slot. A commit writes the
@@ -979,14 +1015,14 @@ event's generation and records the event's task number as the channel's owner.
 Commits and aborts
 ------------------
 
-A ``CfgCopy`` copies the 20 stored words of the other slot, one word per cycle, and holds the
-configuration ``ready`` low for 21 cycles while it does. A copy from a slot that has never been filled
+A ``CfgCopy`` copies the 21 stored words of the other slot, one word per cycle, and holds the
+configuration ``ready`` low for 22 cycles while it does. A copy from a slot that has never been filled
 since reset writes the reset values instead. ``CfgWrite`` of a stored word writes it into the slot,
 and writes of other words are ignored, except that the ``PAIR`` bit of ``PageCorrCtrl`` is kept to
 recognize paired slaves.
 
-The first ``CfgWrite`` of a kept word (7, 11, 14, 40 to 55 or 56) to a slot that has never been filled
-since reset is held with ``ready`` low for 21 cycles while the engine writes the reset values into
+The first ``CfgWrite`` of a kept word (7, 11, 14, 24, 40 to 55 or 56) to a slot that has never been
+filled since reset is held with ``ready`` low for 22 cycles while the engine writes the reset values into
 that slot, and is then accepted. The slot counts as filled from then on. This matters for a commit to
 an idle channel, which writes its words straight into the active slot without a copy. The next
 start (a host start or a sequencer start) then copies those words forward with its ``CfgCopy``,
