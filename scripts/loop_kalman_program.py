@@ -35,6 +35,7 @@ PI = 3.141592653589793
 OPERANDS = {
     "ep": (32, "ep", "``pll_error`` in cycles"),
     "len": (35, "len", "``length_ms``"),
+    "lenn": (62, "lenn", "length of the next interval in ms (see `Next interval`_)"),
     "zero": (36, "32'h0000_0000", "+0"),
     "k_ms": (37, "32'h3A83_126F", "0.001"),
     "k_rate": (38, "32'h4351_EB92", "2^32 / 20.46 MHz"),
@@ -410,6 +411,7 @@ def kalman_step():
     p.mul("bd", "beta", "den")
     p.mul("S2b", "bd", "S2")
     p.rcp("r2", "S2b")
+    p.mul("Tn", "lenn", "k_ms")
     p.mul("bt", "bd", "tau_1")
     p.sub("i2", "num", "bt")
     p.mul("g", "i2", "r2")
@@ -432,8 +434,8 @@ def kalman_step():
                        ("Prr", "nr", "Ptr")):
         p.mul("e" + name, n, m + "_1")
         p.sub(name + "_2", name + "_1", "e" + name)
-    # New rates: predict to where they take effect and steer the phases out over one interval
-    p.rcp("rT", "T")
+    # New rates: predict to where they take effect and steer the phases out over the next interval
+    p.rcp("rT", "Tn")
     p.load_state("u2b", "u2")
     p.load_state("u1b", "u1")
     p.load_state("c2b", "c2")
@@ -457,7 +459,8 @@ def kalman_step():
     p.mul("cs1", "A", "sadv")
     p.add("ts1", "tau_2", "cs1")
     p.sub("ts", "ts1", "Lcode")
-    p.add("lead", "ds", "Th")
+    p.mul("Tnh", "Tn", "half")
+    p.add("lead", "ds", "Tnh")
     p.mul("fm1", "r_2", "lead")
     p.add("fm", "f_2", "fm1")
     p.mul("pc", "es", "rT")
@@ -635,7 +638,7 @@ endmodule
         names = sorted(program.values)
         model.append(f"static function void model_{program.name.lower()}(input word_t st[32], "
                      "input slot_t slot, input word_t glob[9], input packet_t packet, input word_t ep,")
-        model.append("    input word_t len, input word_t spacing, input word_t hist3, input word_t hist2,")
+        model.append("    input word_t len, input word_t lenn, input word_t spacing, input word_t hist3, input word_t hist2,")
         model.append("    input word_t hist1, input word_t lead2, input word_t lead1, input word_t tail,")
         model.append("    input program_run run,")
         model.append("    inout word_t next_words[32], inout outcome_t result);")

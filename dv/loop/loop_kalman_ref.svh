@@ -1,7 +1,7 @@
 // Kalman programs as reference functions, written by scripts/loop_kalman_program.py
 
 static function void model_kalmanenter(input word_t st[32], input slot_t slot, input word_t glob[9], input packet_t packet, input word_t ep,
-    input word_t len, input word_t spacing, input word_t hist3, input word_t hist2,
+    input word_t len, input word_t lenn, input word_t spacing, input word_t hist3, input word_t hist2,
     input word_t hist1, input word_t lead2, input word_t lead1, input word_t tail,
     input program_run run,
     inout word_t next_words[32], inout outcome_t result);
@@ -41,7 +41,7 @@ static function void model_kalmanenter(input word_t st[32], input slot_t slot, i
 endfunction
 
 static function void model_kalman(input word_t st[32], input slot_t slot, input word_t glob[9], input packet_t packet, input word_t ep,
-    input word_t len, input word_t spacing, input word_t hist3, input word_t hist2,
+    input word_t len, input word_t lenn, input word_t spacing, input word_t hist3, input word_t hist2,
     input word_t hist1, input word_t lead2, input word_t lead1, input word_t tail,
     input program_run run,
     inout word_t next_words[32], inout outcome_t result);
@@ -54,31 +54,31 @@ static function void model_kalman(input word_t st[32], input slot_t slot, input 
   word_t Qpp, Qpr, Qrr, Qtf, Qtp, Qtr, Qtt, Rcode;
   word_t Rp, Rphase, Rt, S1, S2, S2b, Sf, Sg;
   word_t T, T3, T3s, T3t, T4, T4e, T5, T5t;
-  word_t Th, Tl, Tua, adv, b1, b2, bd, beta;
-  word_t bt, c1, c1b, c2, c2b, c3, cadv, cc;
-  word_t cf, cm, cn, cr, cs1, dPff, dPfr, dPpf;
-  word_t dPpp, dPpr, dPrr, dPtf, dPtp, dPtr, dPtt, den;
-  word_t df, dim, dr, dre, ds, ds1, ds2, e1;
-  word_t e2, e3, ePff, ePfr, ePpf, ePpp, ePpr, ePrr;
-  word_t ePtf, ePtp, ePtr, ePtt, ei, er, es, es1;
-  word_t f, f_1, f_2, f_p, fm, fm1, fr, g;
-  word_t g2, gp1, gp2, gpg, h2a, h2b, hl2, hl3;
-  word_t i1, i2, kf, kp, kr, kt, lc1, lc2;
-  word_t lead, li, lp1, lp2, lr, n1, n2, n3;
-  word_t nf, np, nr, nt, num, pc, pf1, pf2;
-  word_t pf3, ph1, phi, phi_1, phi_2, phi_p, pi, pp1;
-  word_t pp2, pp3, pr, pr1, q, q1, q2, q3;
-  word_t q4, q5, q6, q7, q8, qa, r, r1;
-  word_t r2, rT, r_1, r_2, rc1, rc2, rc3, rc4;
-  word_t rp1, rp2, rp3, rp4, sa1, sa2, sadv, sf1;
-  word_t sf2, sf3, sf4, sfr, ta1, tau, tau_1, tau_2;
-  word_t tau_p, tf1, tf2, tf3, tf4, tp1, tp2, tp3;
-  word_t tp4, tp5, tr1, tr2, ts, ts1, tt1, tt2;
-  word_t tt3, tt4, tt5, u, u1, u1b, u2, u2b;
-  word_t u3, ua, ua1, ua2, uf, uf1, uf2, uft;
-  word_t up, up1, up2, ut, ut1, ut2, v1, v2;
-  word_t w1, w2, w3, xf, xp, xr, xt, y;
-  word_t yf, yp, yr, yt, z;
+  word_t Th, Tl, Tn, Tnh, Tua, adv, b1, b2;
+  word_t bd, beta, bt, c1, c1b, c2, c2b, c3;
+  word_t cadv, cc, cf, cm, cn, cr, cs1, dPff;
+  word_t dPfr, dPpf, dPpp, dPpr, dPrr, dPtf, dPtp, dPtr;
+  word_t dPtt, den, df, dim, dr, dre, ds, ds1;
+  word_t ds2, e1, e2, e3, ePff, ePfr, ePpf, ePpp;
+  word_t ePpr, ePrr, ePtf, ePtp, ePtr, ePtt, ei, er;
+  word_t es, es1, f, f_1, f_2, f_p, fm, fm1;
+  word_t fr, g, g2, gp1, gp2, gpg, h2a, h2b;
+  word_t hl2, hl3, i1, i2, kf, kp, kr, kt;
+  word_t lc1, lc2, lead, li, lp1, lp2, lr, n1;
+  word_t n2, n3, nf, np, nr, nt, num, pc;
+  word_t pf1, pf2, pf3, ph1, phi, phi_1, phi_2, phi_p;
+  word_t pi, pp1, pp2, pp3, pr, pr1, q, q1;
+  word_t q2, q3, q4, q5, q6, q7, q8, qa;
+  word_t r, r1, r2, rT, r_1, r_2, rc1, rc2;
+  word_t rc3, rc4, rp1, rp2, rp3, rp4, sa1, sa2;
+  word_t sadv, sf1, sf2, sf3, sf4, sfr, ta1, tau;
+  word_t tau_1, tau_2, tau_p, tf1, tf2, tf3, tf4, tp1;
+  word_t tp2, tp3, tp4, tp5, tr1, tr2, ts, ts1;
+  word_t tt1, tt2, tt3, tt4, tt5, u, u1, u1b;
+  word_t u2, u2b, u3, ua, ua1, ua2, uf, uf1;
+  word_t uf2, uft, up, up1, up2, ut, ut1, ut2;
+  word_t v1, v2, w1, w2, w3, xf, xp, xr;
+  word_t xt, y, yf, yp, yr, yt, z;
   /* verilator no_inline_task */
   T = run.fmul(len, 32'h3A83_126F);
   Tl = st[23];
@@ -277,6 +277,7 @@ static function void model_kalman(input word_t st[32], input slot_t slot, input 
   bd = run.fmul(beta, den);
   S2b = run.fmul(bd, S2);
   r2 = run.frcp(S2b);
+  Tn = run.fmul(lenn, 32'h3A83_126F);
   bt = run.fmul(bd, tau_1);
   i2 = run.fsub(num, bt);
   g = run.fmul(i2, r2);
@@ -313,7 +314,7 @@ static function void model_kalman(input word_t st[32], input slot_t slot, input 
   Pfr_2 = run.fsub(Pfr_1, ePfr);
   ePrr = run.fmul(nr, Ptr_1);
   Prr_2 = run.fsub(Prr_1, ePrr);
-  rT = run.frcp(T);
+  rT = run.frcp(Tn);
   u2b = st[18];
   u1b = st[17];
   c2b = st[21];
@@ -337,7 +338,8 @@ static function void model_kalman(input word_t st[32], input slot_t slot, input 
   cs1 = run.fmul(A, sadv);
   ts1 = run.fadd(tau_2, cs1);
   ts = run.fsub(ts1, Lcode);
-  lead = run.fadd(ds, Th);
+  Tnh = run.fmul(Tn, 32'h3F000000);
+  lead = run.fadd(ds, Tnh);
   fm1 = run.fmul(r_2, lead);
   fm = run.fadd(f_2, fm1);
   pc = run.fmul(es, rT);
@@ -382,7 +384,7 @@ static function void model_kalman(input word_t st[32], input slot_t slot, input 
 endfunction
 
 static function void model_kalmanleave(input word_t st[32], input slot_t slot, input word_t glob[9], input packet_t packet, input word_t ep,
-    input word_t len, input word_t spacing, input word_t hist3, input word_t hist2,
+    input word_t len, input word_t lenn, input word_t spacing, input word_t hist3, input word_t hist2,
     input word_t hist1, input word_t lead2, input word_t lead1, input word_t tail,
     input program_run run,
     inout word_t next_words[32], inout outcome_t result);

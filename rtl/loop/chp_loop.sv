@@ -32,6 +32,7 @@ module chp_loop
   logic cfg_lock_copying;
   logic [NumChannels-1:0][1:0] filled;
   logic [NumChannels-1:0][1:0] pair;
+  logic [NumChannels-1:0] switch_slot;
   float_t [GlobalCount-1:0] globals;
   gain_set_t [GainSetCount-1:0] gain_sets;
 
@@ -120,7 +121,8 @@ module chp_loop
       .seed_valid(seed_valid),
       .seed_channel(seed_channel),
       .seed_generation(seed_generation),
-      .seed_task(seed_task)
+      .seed_task(seed_task),
+      .switch_slot(switch_slot)
   );
 
   chp_loop_queue #(
@@ -161,6 +163,7 @@ module chp_loop
       .cfg_read_word(cfg_read_word),
       .cfg_read_data(cfg_read_data),
       .filled(filled),
+      .switch_slot(switch_slot),
       .globals(globals),
       .gain_sets(gain_sets),
       .cfg_lock_valid(cfg_lock_valid),

@@ -70,6 +70,8 @@ module chp_loop_cfg_store
       return PageCorrCtrl;
     end else if (word == SlotSeqStage) begin
       return PageSeqStage;
+    end else if (word == SlotIntegCtrl) begin
+      return PageIntegCtrl;
     end
     return GroupLoopFirst + page_word_t'(word);
   endfunction
@@ -88,6 +90,8 @@ module chp_loop_cfg_store
       map_word = SlotCorrCtrl;
     end else if (cfg.access.word == PageSeqStage) begin
       map_word = SlotSeqStage;
+    end else if (cfg.access.word == PageIntegCtrl) begin
+      map_word = SlotIntegCtrl;
     end else begin
       map_valid = 1'b0;
     end

@@ -19,7 +19,10 @@ module chp_loop_control
     output logic        seed_valid,
     output channel_t    seed_channel,
     output generation_t seed_generation,
-    output task_num_t   seed_task
+    output task_num_t   seed_task,
+
+    // Slot of each channel's last switch
+    output logic [NumChannels-1:0] switch_slot
 );
 
   localparam int unsigned IndexWidth = $clog2(NumChannels);
@@ -89,6 +92,7 @@ module chp_loop_control
       done_request <= '0;
       ctrl.done_valid <= 1'b0;
       ctrl.abort_ack_valid <= 1'b0;
+      switch_slot <= '0;
     end else begin
       done_request <= (done_request & ~done_sent) | done_immediate | done_matched;
       done_pending <= done_pending & ~done_matched;
@@ -98,6 +102,9 @@ module chp_loop_control
       end
       if (seed_valid) begin
         active[switch_channel] <= 1'b1;
+      end
+      if (ctrl.switch_valid) begin
+        switch_slot[switch_channel] <= ctrl.switch_event.generation[0];
       end
       if (ctrl.abort_valid) begin
         active[ctrl.abort_channel] <= 1'b0;

@@ -37,7 +37,7 @@ package chp_loop_pkg;
   localparam int unsigned StateWordWidth = 5;
   localparam int unsigned SlotWords = 32;
   localparam int unsigned SlotWordWidth = 5;
-  localparam int unsigned StoredSlotWords = 20;
+  localparam int unsigned StoredSlotWords = 21;
 
   typedef logic [StateWordWidth-1:0] state_word_t;
   typedef logic [SlotWordWidth-1:0] slot_word_t;
@@ -48,8 +48,8 @@ package chp_loop_pkg;
   localparam state_word_t StateKalmanFirst = 5'd3;
   localparam state_word_t StateKalmanLast = 5'd16;
 
-  // Slot word k holds page word 40 + k, then the two start rates, the correlator control word and
-  // the tracking stage word
+  // Slot word k holds page word 40 + k, then the two start rates, the correlator control word, the
+  // tracking stage word and the integration control word
   localparam slot_word_t SlotLoopCtrl = 5'd0;
   localparam slot_word_t SlotFllGain1 = 5'd1;
   localparam slot_word_t SlotFllGain2 = 5'd2;
@@ -65,6 +65,7 @@ package chp_loop_pkg;
   localparam slot_word_t SlotCodeRate = 5'd17;
   localparam slot_word_t SlotCorrCtrl = 5'd18;
   localparam slot_word_t SlotSeqStage = 5'd19;
+  localparam slot_word_t SlotIntegCtrl = 5'd20;
 
   // Early-late spacing of the correlator control word is in 1/16 chip
   localparam int unsigned SpacingFractionBits = 4;
@@ -129,6 +130,7 @@ package chp_loop_pkg;
   localparam operand_t OperandMinusTwo = 7'd59;
   localparam operand_t OperandTail = 7'd60;
   localparam operand_t OperandLead1 = 7'd61;
+  localparam operand_t OperandLengthNext = 7'd62;
   localparam operand_t OperandGlobalFirst = 7'd64;
   localparam operand_t OperandHandoffEarly = 7'd80;
   localparam operand_t OperandHandoffLate = 7'd81;
@@ -197,7 +199,7 @@ package chp_loop_pkg;
   localparam program_address_t ProgramHandoff = 10'd176;
   localparam program_address_t ProgramKalmanEnter = 10'd512;
   localparam program_address_t ProgramKalman = 10'd543;
-  localparam program_address_t ProgramKalmanLeave = 10'd837;
+  localparam program_address_t ProgramKalmanLeave = 10'd839;
 
   // Registers the loop record reads after every program
   localparam register_t RegFrequencyNext = 5'd26;

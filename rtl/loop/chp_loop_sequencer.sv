@@ -20,6 +20,7 @@ module chp_loop_sequencer
     output slot_word_t                         cfg_read_word,
     input  logic       [            31:0]      cfg_read_data,
     input  logic       [ NumChannels-1:0][1:0] filled,
+    input  logic       [ NumChannels-1:0]      switch_slot,
     input  float_t     [ GlobalCount-1:0]      globals,
     input  gain_set_t  [GainSetCount-1:0]      gain_sets,
     output logic                               cfg_lock_valid,
@@ -78,8 +79,10 @@ module chp_loop_sequencer
 
   localparam logic [31:0] CorrCtrlReset = page_reset_value(PageCorrCtrl);
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     SeqIdle,
+    SeqNextStage,
+    SeqNextInteg,
     SeqSpacing,
     SeqStage,
     SeqControl,
@@ -93,6 +96,12 @@ module chp_loop_sequencer
   job_t current;
   logic current_handoff;
   logic current_slot;
+  logic next_read;
+  logic next_read_now;
+  logic [DataMsWidth-1:0] next_data_ms;
+  logic [PilotMsWidth-1:0] next_pilot_ms;
+  logic [StageCombineWidth-1:0] next_combine;
+  logic [6:0] next_length;
   logic killed;
   logic killed_now;
   logic [31:0] loop_ctrl;
@@ -186,6 +195,52 @@ module chp_loop_sequencer
     };
   endfunction
 
+  // Interval length of a slot, with the stage overrides and the rounding of the integration unit
+  function automatic logic [6:0] interval_length(
+      logic [DataMsWidth-1:0] data_field, logic [PilotMsWidth-1:0] pilot_field,
+      logic [StageCombineWidth-1:0] combine_field, logic [DataMsWidth-1:0] data_override,
+      logic [PilotMsWidth-1:0] pilot_override, logic [StageCombineWidth-1:0] combine_override);
+    logic [DataMsWidth-1:0] data_ms;
+    logic [PilotMsWidth-1:0] pilot_ms;
+    logic [StageCombineWidth-1:0] combine;
+    data_ms  = data_override != '0 ? data_override : data_field;
+    pilot_ms = pilot_override != '0 ? pilot_override : pilot_field;
+    combine  = combine_override != '0 ? combine_override : combine_field;
+    if (combine == 2'(CombinePilot)) begin
+      if (pilot_ms >= 7'd100) return 7'd100;
+      if (pilot_ms >= 7'd80) return 7'd80;
+      if (pilot_ms >= 7'd60) return 7'd60;
+      if (pilot_ms >= 7'd40) return 7'd40;
+      if (pilot_ms >= 7'd20) return 7'd20;
+      if (pilot_ms >= 7'd10) return 7'd10;
+      if (pilot_ms >= 7'd5) return 7'd5;
+      if (pilot_ms >= 7'd4) return 7'd4;
+      if (pilot_ms >= 7'd2) return 7'd2;
+      return 7'd1;
+    end
+    if (data_ms >= 5'd20) return 7'd20;
+    if (data_ms >= 5'd10) return 7'd10;
+    if (data_ms >= 5'd5) return 7'd5;
+    if (data_ms >= 5'd2) return 7'd2;
+    return 7'd1;
+  endfunction
+
+  // Binary32 of a supported interval length
+  function automatic float_t length_to_float(logic [6:0] length);
+    case (length)
+      7'd2: return 32'h4000_0000;
+      7'd4: return 32'h4080_0000;
+      7'd5: return 32'h40A0_0000;
+      7'd10: return 32'h4120_0000;
+      7'd20: return 32'h41A0_0000;
+      7'd40: return 32'h4220_0000;
+      7'd60: return 32'h4270_0000;
+      7'd80: return 32'h42A0_0000;
+      7'd100: return 32'h42C8_0000;
+      default: return ConstOne;
+    endcase
+  endfunction
+
   // Fetch one instruction ahead from a registered address. A jump (program start or dispatch) only
   // loads the address and fetches in the next cycle, so that neither the decode nor the issue
   // decision sits in front of the program table.
@@ -224,6 +279,7 @@ module chp_loop_sequencer
       OperandFll: return operand_fll;
       OperandDll: return operand_dll;
       OperandLength: return operand_length;
+      OperandLengthNext: return next_read ? length_to_float(next_length) : operand_length;
       OperandMs: return ConstMs;
       OperandRate: return ConstRate;
       OperandHz: return ConstHz;
@@ -303,11 +359,14 @@ module chp_loop_sequencer
 
   // Loads and stores of the job's slot and loop state
   assign cfg_read_enable = (!rst && (state == SeqSpacing || state == SeqStage || state == SeqControl)
-                           && control_read) || (issue && instruction.opcode == OpLoadCfg);
+                           && control_read) || (issue && instruction.opcode == OpLoadCfg)
+                           || (!rst && (state == SeqNextStage || state == SeqNextInteg));
   assign cfg_read_channel = current.packet.channel;
-  assign cfg_read_slot = current_slot;
+  assign cfg_read_slot = current_slot ^ (state == SeqNextStage || state == SeqNextInteg);
   always_comb begin
     case (state)
+      SeqNextStage: cfg_read_word = SlotSeqStage;
+      SeqNextInteg: cfg_read_word = SlotIntegCtrl;
       SeqSpacing: cfg_read_word = SlotCorrCtrl;
       SeqStage: cfg_read_word = SlotSeqStage;
       SeqControl: cfg_read_word = SlotLoopCtrl;
@@ -437,6 +496,10 @@ module chp_loop_sequencer
     end
   end
 
+  // Read the next interval's length when the channel has switched past the packet's generation
+  assign next_read_now = job_valid && !job.seed && filled[job.packet.channel][!job.packet.generation[0]]
+                         && switch_slot[job.packet.channel] != job.packet.generation[0];
+
   // Job control
   assign job_ready = state == SeqIdle && !rst && !cfg_lock_copying;
   assign busy = state != SeqIdle;
@@ -470,11 +533,13 @@ module chp_loop_sequencer
           rates_written <= 1'b0;
           killed <= abort_valid && abort_channel == job.packet.channel;
           if (job_valid && !cfg_lock_copying) begin
-            state <= SeqSpacing;
+            state <= next_read_now ? SeqNextStage : SeqSpacing;
           end else if (handoff_valid) begin
             state <= SeqControl;
           end
         end
+        SeqNextStage: state <= SeqNextInteg;
+        SeqNextInteg: state <= SeqSpacing;
         SeqSpacing: state <= SeqStage;
         SeqStage: state <= SeqControl;
         SeqControl: state <= SeqDecode;
@@ -519,8 +584,26 @@ module chp_loop_sequencer
         current <= job;
         current_handoff <= !job_valid;
         current_slot <= job.packet.generation[0];
+        next_read <= next_read_now;
         control_read <= job_valid
                         && (job.seed || filled[job.packet.channel][job.packet.generation[0]]);
+      end
+      SeqNextInteg: begin
+        next_data_ms  <= cfg_read_data[StageDataMsLsb+:DataMsWidth];
+        next_pilot_ms <= cfg_read_data[StagePilotMsLsb+:PilotMsWidth];
+        next_combine  <= cfg_read_data[StageCombineLsb+:StageCombineWidth];
+      end
+      SeqSpacing: begin
+        if (next_read) begin
+          next_length <= interval_length(
+              cfg_read_data[DataMsLsb+:DataMsWidth],
+              cfg_read_data[PilotMsLsb+:PilotMsWidth],
+              cfg_read_data[CombineLsb+:StageCombineWidth],
+              next_data_ms,
+              next_pilot_ms,
+              next_combine
+          );
+        end
       end
       SeqStage: begin
         current_spacing <= control_read ? cfg_read_data[SpacingLsb+:SpacingWidth]
