@@ -171,14 +171,17 @@ package loop_model_pkg;
 
 
     // One packet job on the channel's full loop state, switch programs included. A job that faults
-    // keeps the state words that its switch program stored before the fault.
+    // keeps the state words that its switch program stored before the fault. The Kalman step covers
+    // the next interval, of the packet's own length unless another is given.
     static function outcome_t run_job(slot_t slot, word_t glob[9], int loop_type, int spacing_sixteenths,
-                                         inout word_t words[32], inout bit kalman_active, input packet_t packet);
+                                         inout word_t words[32], inout bit kalman_active, input packet_t packet,
+                                         input int next_length_ms = -1);
       outcome_t result;
       program_run run;
       word_t next_words[32];
       word_t ep;
       word_t len;
+      word_t lenn;
       word_t spacing;
       word_t hist3, hist2, hist1, lead2, lead1, tail;
       slot_t cb_slot;
@@ -193,6 +196,7 @@ package loop_model_pkg;
       next_words = words;
       ep = packet.disc_valid.pll ? scaled(int'(packet.pll_error), 16) : 32'd0;
       len = round_real(real'(packet.length_ms));
+      lenn = next_length_ms < 0 ? len : round_real(real'(next_length_ms));
       spacing = round_real(real'(spacing_sixteenths) / 16.0);
       if (packet.length_ms < 2) begin
         hist3 = 32'h3F00_0000;
@@ -211,7 +215,7 @@ package loop_model_pkg;
       end
       if (loop_type == 3) begin
         if (!kalman_active) begin
-          model_kalmanenter(words, slot, glob, packet, ep, len, spacing, hist3, hist2, hist1, lead2, lead1, tail, run,
+          model_kalmanenter(words, slot, glob, packet, ep, len, lenn, spacing, hist3, hist2, hist1, lead2, lead1, tail, run,
                             next_words, result);
           if (run.fault) begin
             result.fault = 1;
@@ -219,7 +223,7 @@ package loop_model_pkg;
           end
           words = next_words;
         end
-        model_kalman(words, slot, glob, packet, ep, len, spacing, hist3, hist2, hist1, lead2, lead1, tail, run,
+        model_kalman(words, slot, glob, packet, ep, len, lenn, spacing, hist3, hist2, hist1, lead2, lead1, tail, run,
                      next_words, result);
         result.fault = run.fault;
         if (!run.fault) begin
@@ -229,7 +233,7 @@ package loop_model_pkg;
         return result;
       end
       if (kalman_active) begin
-        model_kalmanleave(words, slot, glob, packet, ep, len, spacing, hist3, hist2, hist1, lead2, lead1, tail, run,
+        model_kalmanleave(words, slot, glob, packet, ep, len, lenn, spacing, hist3, hist2, hist1, lead2, lead1, tail, run,
                           next_words, result);
         if (run.fault) begin
           result.fault = 1;

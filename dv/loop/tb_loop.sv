@@ -59,6 +59,10 @@ module tb_loop;
     int spacing[2];
     int override[2];
     int gain_set[2];
+    logic [31:0] stage_word[2];
+    logic [31:0] integ_ctrl[2];
+    // Slot of the last switch event sent, which names the slot of the next interval
+    bit switch_slot;
     epoch_t epoch;
   } channel_model_t;
 
@@ -334,13 +338,15 @@ module tb_loop;
       channels[channel].spacing[slot] = channels[channel].spacing[!slot];
       channels[channel].override[slot] = channels[channel].override[!slot];
       channels[channel].gain_set[slot] = channels[channel].gain_set[!slot];
+      channels[channel].stage_word[slot] = channels[channel].stage_word[!slot];
+      channels[channel].integ_ctrl[slot] = channels[channel].integ_ctrl[!slot];
       channels[channel].filled[slot] = 1;
     end else if (op == CfgCopy) begin
       fill_from_reset(channel, slot);
     end else begin
       // Fill a never-filled slot with reset values before the first kept word lands
       if (!channels[channel].filled[slot] && (slot_index(int'(word)) >= 0 || word == PageCorrCtrl
-                                              || word == PageSeqStage)) begin
+                                              || word == PageSeqStage || word == PageIntegCtrl)) begin
         fill_from_reset(channel, slot);
       end
       write_kept(channel, slot, word, data);
@@ -356,6 +362,8 @@ module tb_loop;
     channels[channel].spacing[slot] = 8;
     channels[channel].override[slot] = 0;
     channels[channel].gain_set[slot] = 0;
+    channels[channel].stage_word[slot] = page_reset_value(PageSeqStage);
+    channels[channel].integ_ctrl[slot] = page_reset_value(PageIntegCtrl);
     channels[channel].filled[slot] = 1;
   endfunction
 
@@ -367,7 +375,41 @@ module tb_loop;
     end else if (word == PageSeqStage) begin
       channels[channel].override[slot] = int'({data[StageLoopOverrideBit], data[StageLoopTypeLsb+:LoopTypeWidth]});
       channels[channel].gain_set[slot] = int'(data[StageGainSetLsb+:StageGainSetWidth]);
+      channels[channel].stage_word[slot] = data;
+    end else if (word == PageIntegCtrl) begin
+      channels[channel].integ_ctrl[slot] = data;
     end
+  endfunction
+
+  // Interval length of a slot as the integration unit derives it
+  function automatic int slot_length(channel_model_t model, logic slot);
+    int data_ms;
+    int pilot_ms;
+    int combine;
+    int lengths[$];
+    data_ms = model.stage_word[slot][StageDataMsLsb+:DataMsWidth] != 0
+              ? int'(model.stage_word[slot][StageDataMsLsb+:DataMsWidth])
+              : int'(model.integ_ctrl[slot][DataMsLsb+:DataMsWidth]);
+    pilot_ms = model.stage_word[slot][StagePilotMsLsb+:PilotMsWidth] != 0
+               ? int'(model.stage_word[slot][StagePilotMsLsb+:PilotMsWidth])
+               : int'(model.integ_ctrl[slot][PilotMsLsb+:PilotMsWidth]);
+    combine = model.stage_word[slot][StageCombineLsb+:StageCombineWidth] != 0
+              ? int'(model.stage_word[slot][StageCombineLsb+:StageCombineWidth])
+              : int'(model.integ_ctrl[slot][CombineLsb+:2]);
+    if (combine == int'(CombinePilot)) lengths = '{100, 80, 60, 40, 20, 10, 5, 4, 2};
+    else lengths = '{20, 10, 5, 2};
+    foreach (lengths[i]) begin
+      if ((combine == int'(CombinePilot) ? pilot_ms : data_ms) >= lengths[i]) return lengths[i];
+    end
+    return 1;
+  endfunction
+
+  // Length of the interval after a packet's: the slot of the channel's last switch when that is
+  // not the packet's own and has been filled, else the packet's length
+  function automatic int next_length(channel_model_t model, packet_t packet);
+    logic slot = packet.generation[0];
+    if (model.switch_slot != slot && model.filled[!slot]) return slot_length(model, !slot);
+    return int'(packet.length_ms);
   endfunction
 
   task automatic switch_channel(channel_t channel, generation_t generation, task_num_t task_num, bit started);
@@ -378,6 +420,7 @@ module tb_loop;
     @(negedge clk);
     ctrl.switch_valid = 1'b1;
     ctrl.switch_event = '{channel: channel, generation: generation, task_num: task_num, started: started};
+    channels[channel].switch_slot = generation[0];
     @(negedge clk);
     ctrl.switch_valid = 1'b0;
   endtask
@@ -434,6 +477,7 @@ module tb_loop;
       channels[c].started = 0;
       channels[c].filled[0] = 0;
       channels[c].filled[1] = 0;
+      channels[c].switch_slot = 0;
     end
     expected_rates.delete();
     expected_records.delete();
@@ -622,7 +666,7 @@ module tb_loop;
     outcome = loop_reference::run_job(job_slot(model, slot), globals,
                                       model.filled[slot] ? effective_type(model, slot) : 0,
                                       model.filled[slot] ? model.spacing[slot] : 8, model.words,
-                                      model.kalman_active, packet);
+                                      model.kalman_active, packet, next_length(model, packet));
     return outcome.fault;
   endfunction
 
@@ -644,7 +688,7 @@ module tb_loop;
       outcome = loop_reference::run_job(job_slot(model, slot), globals,
                         model.filled[slot] ? effective_type(model, slot) : 0,
                         model.filled[slot] ? model.spacing[slot] : 8, channels[packet.channel].words,
-                        channels[packet.channel].kalman_active, packet);
+                        channels[packet.channel].kalman_active, packet, next_length(model, packet));
       flags = {13'd0, outcome.unsupported, 1'b0, outcome.fault};
       if (outcome.fault) begin
         if (!optional) begin

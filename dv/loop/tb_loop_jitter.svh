@@ -132,13 +132,14 @@ task automatic run_interval(real noise_sigma, output real mean_error, output rea
 endtask
 
 // Send the interval's packet and apply its rate at the boundary after the next dump
-task automatic close_loop(real pll_cycles, real angle, input int unsigned length_ms = IntervalMs);
+task automatic close_loop(real pll_cycles, real angle, input int unsigned length_ms = IntervalMs,
+                          input bit previous_generation = 0);
   packet_t packet;
   rate_write_t write;
   int unsigned seen_before;
   packet = '0;
   packet.channel = JitterChannel;
-  packet.generation = channels[JitterChannel].generation;
+  packet.generation = channels[JitterChannel].generation - generation_t'(previous_generation);
   packet.task_num = channels[JitterChannel].task_num;
   packet.epoch = epoch_t'(ms_index - 1);
   channels[JitterChannel].epoch = packet.epoch;

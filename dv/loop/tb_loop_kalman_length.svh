@@ -55,8 +55,8 @@ endfunction
 // One Kalman step in float64 from the filter equations, on the state words before the step.
 // Returns the new carrier and code Doppler (Hz, chips/s) and the updated phase and Doppler.
 task automatic length_float_step(word_t words[32], slot_t slot, packet_t packet, int spacing_sixteenths,
-                                 real last_ms, real end_ms, output real carrier, output real code,
-                                 output real phase, output real doppler);
+                                 real last_ms, real end_ms, int unsigned next_ms, output real carrier,
+                                 output real code, output real phase, output real doppler);
   real x[4];
   real p[4][4];
   real f[4][4];
@@ -67,6 +67,7 @@ task automatic length_float_step(word_t words[32], slot_t slot, packet_t packet,
   real column[4];
   real a;
   real t;
+  real next_t;
   real span;
   real white;
   real walk;
@@ -100,6 +101,7 @@ task automatic length_float_step(word_t words[32], slot_t slot, packet_t packet,
   a = length_real(slot[8]);
   qa = length_real(slot[11]);
   t = real'(packet.length_ms) * 1.0e-3;
+  next_t = real'(next_ms) * 1.0e-3;
   span = (end_ms - t * 1.0e3 / 2.0 - last_ms) * 1.0e-3;
 
   // Transition and process noise over the span between the two interval middles
@@ -163,15 +165,15 @@ task automatic length_float_step(word_t words[32], slot_t slot, packet_t packet,
   for (int i = 0; i < 4; i++) x[i] += column[i] * gain;
   for (int i = 0; i < 4; i++) for (int j = 0; j < 4; j++) pm[i][j] -= column[i] * column[j] * shrink;
 
-  // Rates that remove the errors predicted to where they apply
+  // Rates that remove the errors predicted to where they apply over the interval that follows
   ds = t / 2.0 + 1.0e-3;
   length_replica(end_ms - t * 1.0e3 / 2.0, end_ms + 1.0, lead_carrier, lead_code);
   advance = x[2] * ds + x[3] * ds * ds / 2.0;
   error_phase = x[1] + advance - lead_carrier;
   error_code = x[0] + a * advance - lead_code;
-  mean_doppler = x[2] + x[3] * (ds + t / 2.0);
-  carrier = mean_doppler + error_phase / t;
-  code = a * mean_doppler + error_code / t;
+  mean_doppler = x[2] + x[3] * (ds + next_t / 2.0);
+  carrier = mean_doppler + error_phase / next_t;
+  code = a * mean_doppler + error_code / next_t;
   phase = x[1];
   doppler = x[2];
 endtask
@@ -204,6 +206,28 @@ function automatic void length_compare(string name, real expected, real seen, re
   end
 endfunction
 
+// Commit the next segment's length and measurement noise, and switch before the last packet of the
+// old length. The change to 20 ms goes through the host's integration word, the change back to 1 ms
+// through the stage word's pilot override, so both sources of the length are used.
+task automatic length_commit(word_t gains[11], int unsigned length_ms);
+  generation_t generation;
+  logic slot;
+  wait_channel(JitterChannel);
+  generation = channels[JitterChannel].generation + 1'b1;
+  slot = generation[0];
+  cfg_send(CfgCopy, JitterChannel, slot, '0, '0);
+  length_kalman_words(length_ms);
+  program_loop(JitterChannel, slot, 3, gains, 0);
+  if (length_ms > 1) begin
+    cfg_send(CfgWrite, JitterChannel, slot, PageIntegCtrl,
+             (32'(CombinePilot) << CombineLsb) | (32'(length_ms) << PilotMsLsb) | 32'd1);
+  end else begin
+    cfg_send(CfgWrite, JitterChannel, slot, PageSeqStage, (32'(length_ms) << StagePilotMsLsb) | 32'(StageTrack));
+  end
+  channels[JitterChannel].generation = generation;
+  switch_channel(JitterChannel, generation, channels[JitterChannel].task_num, 0);
+endtask
+
 task automatic run_kalman_length();
   word_t gains[11];
   int unsigned plan[3];
@@ -213,6 +237,7 @@ task automatic run_kalman_length();
   real mean_error;
   real angle;
   real worst_phase[3];
+  real change_phase[3];
   real worst_code[3];
   real lowest_lock[3];
   real lock;
@@ -260,10 +285,7 @@ task automatic run_kalman_length();
     worst_phase[segment] = 0.0;
     worst_code[segment] = 0.0;
     lowest_lock[segment] = 1.0;
-    if (segment > 0) begin
-      length_kalman_words(lengths[segment]);
-      commit_loop(JitterChannel, 3, gains, 0);
-    end
+    change_phase[segment] = 0.0;
     for (int n = 0; n < int'(plan[segment]); n++) begin
       word_t words_prior[32];
       real expected_carrier;
@@ -274,6 +296,8 @@ task automatic run_kalman_length();
       real power;
       packet_t packet;
       logic slot;
+      bit change;
+      int unsigned next_ms;
       run_interval(sigma, mean_error, angle, lengths[segment]);
 
       // Phase lock detector of the integration unit on the prompt sum
@@ -282,14 +306,18 @@ task automatic run_kalman_length();
           : (real'(prompt_sum[0]) * real'(prompt_sum[0]) - real'(prompt_sum[1]) * real'(prompt_sum[1])) / power;
       lock = lock + (ratio - lock) / real'(1 << LengthLockShift);
 
+      // The last interval of a segment is sent after the switch to the next length
       words_prior = channels[JitterChannel].words;
-      slot = channels[JitterChannel].generation[0];
-      close_loop(angle, angle, lengths[segment]);
+      change = segment + 1 < $size(plan) && n + 1 == int'(plan[segment]);
+      next_ms = change ? lengths[segment+1] : lengths[segment];
+      if (change) length_commit(gains, next_ms);
+      slot = channels[JitterChannel].generation[0] ^ change;
+      close_loop(angle, angle, lengths[segment], change);
 
       // Independent float64 step once the filter has written its own rates over a whole span
       if (update >= LengthSkipChecks) begin
         length_float_step(words_prior, channels[JitterChannel].slots[slot], last_closed_packet, channels[JitterChannel].spacing[slot],
-                          last_middle, real'(ms_index), expected_carrier, expected_code, expected_phase,
+                          last_middle, real'(ms_index), next_ms, expected_carrier, expected_code, expected_phase,
                           expected_doppler);
         length_compare("carrier Doppler", expected_carrier, length_real(channels[JitterChannel].words[17]),
                        LengthRateTolerance, update);
@@ -323,6 +351,9 @@ task automatic run_kalman_length();
         end
         if (lock < lowest_lock[segment]) lowest_lock[segment] = lock;
       end
+      if (segment > 0 && n < 2 && (mean_error < 0.0 ? -mean_error : mean_error) > change_phase[segment]) begin
+        change_phase[segment] = mean_error < 0.0 ? -mean_error : mean_error;
+      end
       update++;
     end
     $display("tb_loop: %0d ms segment done after %0d updates, largest phase error %0.4f cycle, code error %0.4f chip, lowest lock %0.3f",
@@ -336,6 +367,10 @@ task automatic run_kalman_length();
     if (worst_phase[segment] > SlipLimitCycles) fail("phase error beyond its limit across a change of length");
     if (worst_code[segment] > LengthCodeLimit) fail("code error beyond its limit across a change of length");
     if (lowest_lock[segment] < LengthLockThreshold) fail("phase lock lost across a change of length");
+  end
+  for (int segment = 1; segment < 3; segment++) begin
+    $display("FIGURE kalman_length: change from %0d ms to %0d ms, largest phase error in the first two intervals %0.4f cycle",
+             lengths[segment-1], lengths[segment], change_phase[segment]);
   end
   $display("FIGURE kalman_length: %0d steps against the float64 filter, largest difference %0.3f of its tolerance",
            checks, length_worst_difference);

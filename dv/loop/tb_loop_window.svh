@@ -7,18 +7,24 @@ localparam int WindowLastOffset = 12;
 localparam int WindowWordFirstOffset = -8;
 localparam int WindowWordLastOffset = 70;
 
-// Cycles of the last job take and decode, and of every configuration access taken
+// Cycles of the last job take, decode and switch, and of every configuration access taken
 longint unsigned window_take_cycle;
 longint unsigned window_decode_cycle;
+longint unsigned window_switch_cycle;
 longint unsigned window_access_cycles[$];
+int unsigned window_switched_first = 0;
 int window_earliest = 1000;
 int window_latest = -1000;
 
-// The decode follows the take by the three slot reads
+// The decode follows the take by the three slot reads, and by two more when the job reads the
+// next interval's slot
 always @(posedge clk) begin
   if (!rst && dut.sequencer.job_valid && dut.sequencer.job_ready) begin
     window_take_cycle <= cycle;
-    window_decode_cycle <= cycle + 4;
+    window_decode_cycle <= cycle + (dut.sequencer.next_read_now ? 6 : 4);
+  end
+  if (!rst && ctrl.switch_valid) begin
+    window_switch_cycle <= cycle;
   end
   if (!rst && cfg.valid && cfg.ready) begin
     window_access_cycles.push_back(cycle);
@@ -42,11 +48,12 @@ endtask
 
 // Run the model of one job on a copy of the channel, leaving the channel as it is
 function automatic outcome_t window_predict(channel_model_t model, logic slot, packet_t packet,
-                                            output word_t words[32], output bit kalman_active);
+                                            output word_t words[32], output bit kalman_active,
+                                            input int next_length_ms = -1);
   words = model.words;
   kalman_active = model.kalman_active;
   return loop_reference::run_job(model.slots[slot], globals, effective_type(model, slot),
-                                 model.spacing[slot], words, kalman_active, packet);
+                                 model.spacing[slot], words, kalman_active, packet, next_length_ms);
 endfunction
 
 // Compare a job's rate write, or its absence after a fault, against the model
@@ -94,12 +101,6 @@ task automatic window_commit(int offset, int decode_delay, inout int unsigned ch
   generation = channels[WindowChannel].generation;
   slot = generation[0];
   first = random_packet(WindowChannel, $urandom_range(0, 1) ? 1 : 20);
-  expected_first = window_predict(channels[WindowChannel], slot, first, words, kalman_active);
-  if (!expected_first.fault) begin
-    channels[WindowChannel].words = words;
-    channels[WindowChannel].kalman_active = kalman_active;
-  end
-  if (expected_first.fault) events_expected++;
   first_rate = seen_rates.size();
   window_access_cycles.delete();
 
@@ -120,11 +121,24 @@ task automatic window_commit(int offset, int decode_delay, inout int unsigned ch
       ctrl.switch_valid = 1'b1;
       ctrl.switch_event = '{channel: WindowChannel, generation: generation + 1'b1,
                             task_num: channels[WindowChannel].task_num, started: 1'b0};
+      channels[WindowChannel].switch_slot = !slot;
       @(negedge clk);
       ctrl.switch_valid = 1'b0;
     end
   join
   wait_idle();
+
+  // Predict the old job on its own slot, with the new slot's length as the next one when the
+  // switch came in before the job was taken
+  if (window_switch_cycle < window_take_cycle) window_switched_first++;
+  expected_first = window_predict(channels[WindowChannel], slot, first, words, kalman_active,
+                                  window_switch_cycle < window_take_cycle
+                                  ? slot_length(channels[WindowChannel], !slot) : -1);
+  if (!expected_first.fault) begin
+    channels[WindowChannel].words = words;
+    channels[WindowChannel].kalman_active = kalman_active;
+  end
+  if (expected_first.fault) events_expected++;
   copy_offset = int'(window_access_cycles[0]) - int'(window_decode_cycle);
   if (copy_offset < window_earliest) window_earliest = copy_offset;
   if (copy_offset > window_latest) window_latest = copy_offset;
@@ -301,4 +315,6 @@ task automatic run_window();
   if (events_seen != events_expected) fail($sformatf("%0d fault events, expected %0d", events_seen, events_expected));
   $display("tb_loop: %0d jobs checked against the model, commit copies taken %0d to %0d cycles from the decode",
            checked, window_earliest, window_latest);
+  $display("tb_loop: %0d jobs of the old generation taken after the switch, on the next slot's length",
+           window_switched_first);
 endtask
