@@ -9,6 +9,14 @@ function automatic logic [9:0] gain_set_offset(int set, int k);
   return base + 10'(4 * (k - 1));
 endfunction
 
+// Fewest packet jobs that any gain selection has served
+function automatic int unsigned fewest_jobs(int jobs_per_set[4]);
+  int unsigned fewest;
+  fewest = jobs_per_set[0];
+  foreach (jobs_per_set[k]) if (jobs_per_set[k] < fewest) fewest = jobs_per_set[k];
+  return fewest;
+endfunction
+
 // Stage word of a tracking step naming a gain set, with a loop override unless loop_type is negative
 function automatic logic [31:0] gain_stage_word(int set, int loop_type);
   logic [31:0] word;
@@ -118,7 +126,10 @@ task automatic run_gain_sets();
   start_task(used[1], int'(LoopFll), gains, 1, -700);
   $display("tb_loop: channels %0d and %0d started, the first on gain set 2", used[0], used[1]);
 
-  for (int round = 0; round < int'(rounds); round++) begin
+  // Run on past the planned rounds, up to four times as many, until every set has served its
+  // share, because the cycle-level random draws change with the length of a job
+  for (int round = 0; round < int'(rounds) || (fewest_jobs(jobs_per_set) < GainSetMinJobs
+                                               && round < 4 * int'(rounds)); round++) begin
     int unsigned action;
     action = $urandom_range(0, 99);
     if (action < 45) begin
