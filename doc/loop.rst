@@ -1233,19 +1233,24 @@ well as the sets' reset values, their read-back and the unmapped words around th
 (``CfgCopy`` into the pending slot, a new loop page with stage and spacing words, and the switch
 event) at every relative offset from a copy taken 49 cycles before the job's decode to one taken
 11 cycles after it, and checks the job of the old generation and the next job of the new one against
-the reference functions under their own slots. It then writes single slot words (loop control,
+the reference functions under their own slots. When the switch came in before the old job was taken,
+the reference gives that job the new slot's length as its next one (see `Next interval`_). It then writes single slot words (loop control,
 stage, spacing, a gain or a Kalman word) into the slot of a job at every offset from 8 cycles before
 its decode to 70 cycles after it, which is past the end of every job outside the Kalman filter, and
 checks that the job ran on the words it found when it was taken. ``loop_kalman_length`` tracks a signal with a Doppler rate of 20 Hz/s at 45 dB-Hz with the
 Kalman filter in the correlator-domain model of ``loop_jitter``, for 400 intervals of 1 ms, 150 of
-20 ms and 400 of 1 ms, with a loop-group commit of the measurement noise for the new length at each
-change. It sets ``LoopInitDoppler`` to 25 Hz^2 and ``LoopInitRate`` to 1,000 (Hz/s)^2, so that the
+20 ms and 400 of 1 ms. Each change is a commit of the new length and of the measurement noise for
+it, whose switch comes before the last packet of the old length, as in the receiver. The change to
+20 ms sets ``PilotMs`` of ``PageIntegCtrl`` and the change back sets ``StagePilotMs`` of the stage
+word, so the last step of each length reads the next length from both sources. It sets ``LoopInitDoppler`` to 25 Hz^2 and ``LoopInitRate`` to 1,000 (Hz/s)^2, so that the
 initial covariance covers the start error of 3 Hz and the Doppler rate. Every rate is checked bit for bit against the reference functions. Every step after the
 third is also checked against a float64 filter written from `Kalman filter`_, which takes the
 span between interval middles and the replica's advance over it from the test's own record of when
-each written rate applied, so it shares neither the program listing nor the weight table. The test
+each written rate applied and the next interval's length from its own plan, so it shares neither
+the program listing, the weight table nor the engine's length decoding. The test
 also checks the phase error, the code error and the phase lock detector of the integration unit
-(``cos 2 phi`` smoothed with a shift of 3, threshold 0.8 as at reset), from the 200th interval on.
+(``cos 2 phi`` smoothed with a shift of 3, threshold 0.8 as at reset), from the 200th interval on,
+and prints the largest phase error in the first two intervals after each change.
 The tests run in ``make test``, and ``python3 scripts/run_tests.py loop_jitter loop_load``
 runs the two that measure these figures alone. The targets are the specification's.
 
@@ -1307,11 +1312,11 @@ runs the two that measure these figures alone. The targets are the specification
      - ``loop_handoff``
    * - Longest Kalman step from its start to its rate write (with the switch program into the filter)
      - 1,200 cycles
-     - 500 cycles (543 cycles)
+     - 503 cycles (546 cycles)
      - ``loop_load``
    * - 48 Kalman steps of 1 ms arriving together, last rate write after the first packet
      - 81,840 cycles (1 ms)
-     - 25,179 cycles (31 %)
+     - 25,323 cycles (31 %)
      - ``loop_load``
    * - Kalman phase jitter at 36 dB-Hz and 31 dB-Hz, 3,000 updates, reset oscillator parameters,
        ``qa`` = 0.01 and measurement noise from the C/N0 (reported beside the PLL's, no target)
@@ -1330,27 +1335,27 @@ runs the two that measure these figures alone. The targets are the specification
    * - Kalman filter across 1 ms, 20 ms and 1 ms intervals at 45 dB-Hz with 20 Hz/s of Doppler rate,
        largest phase error in each segment
      - no slip (0.25 cycle)
-     - 0.025, 0.143 and 0.025 cycle
+     - 0.025, 0.012 and 0.025 cycle
+     - ``loop_kalman_length``
+   * - The same, largest phase error in the first two intervals after the change to 20 ms and after
+       the change back to 1 ms (reported, no target)
+     -
+     - 0.009 and 0.003 cycle
      - ``loop_kalman_length``
    * - The same, lowest smoothed ``cos 2 phi`` of the phase lock detector in each segment
      - 0.8 (lock kept)
-     - 0.907, 0.725 and 0.926 (missed in the 20 ms segment)
+     - 0.907, 0.977 and 0.926
      - ``loop_kalman_length``
    * - The same, 947 Kalman steps against the float64 filter, largest difference as a share of the
        tolerance (2 × 10^-4 Hz or chip/s, 2 × 10^-6 cycle, plus 10^-5 of the value)
      - 1
-     - 0.044
+     - 0.040
      - ``loop_kalman_length``
    * - Standard cells of ``chp_loop`` with the Kalman program at full size (48 channels), SRAM
        macros excluded
      - 50,000
      - 48,185 (6,374 flops)
      - ``make synth_unit UNIT=chp_loop``
-
-The lock detector misses its threshold in the first two 20 ms intervals after the change from 1 ms.
-The last 1 ms step wrote a phase correction of about 13 Hz, which stayed in force for 21 ms instead
-of 1 ms (see `Rates`_), so the phase error rose to 0.12 and 0.14 cycle before the first 20 ms step
-removed it, and the smoothed ``cos 2 phi`` fell to 0.725 before it recovered.
 
 The Kalman filter's jitter is above the PLL's because the reset ``h0`` and ``h-2`` describe a
 crystal oscillator whose phase noise the filter follows, while the model's carrier carries no
