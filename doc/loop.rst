@@ -589,8 +589,8 @@ tracking document):
 * The length is rounded down to a supported value (1, 2, 5, 10 or 20 ms for data, 1, 2, 4, 5, 10,
   20, 40, 60, 80 or 100 ms for pilot), and 0 is read as 1.
 
-In every other case ``lenn`` is the packet's ``length_ms``. The two extra reads add two cycles to the
-job, and only the constant-bandwidth programs of such a job ignore ``lenn``.
+In every other case ``lenn`` is the packet's ``length_ms``. The two reads add two cycles to the job
+whatever its loop type, and only the Kalman step uses ``lenn``.
 
 The switch of a commit is reported at the dump boundary where the new generation begins, and the
 register file forwards it to this engine within a few cycles. The last packet of the old
