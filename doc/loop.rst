@@ -1219,7 +1219,9 @@ from `Handoff`_. It also checks that every answer starts at chip 0 with a fracti
 no more than one code period plus one sample after the request. It runs with the result stream
 ready 40 % of the time and also covers the fault cases and a reset in the middle of a handoff. ``loop_function`` checks every job of every program, the Kalman and switch programs
 included, bit for bit against the reference functions, with random loop types, stage overrides,
-spacings, global parameters, faults, stale packets, aborts and resets. ``loop_pll_handover`` starts a
+spacings, global parameters, faults, stale packets, aborts and resets. Its commits write random
+integration words and stage length fields, and after half of them the last packet of the old
+generation comes after the switch, so its job takes the next slot's length. ``loop_pll_handover`` starts a
 channel in the FLL from an idle-channel commit, hands it over to PLL2 with the tracking stage word
 that the sequencer writes (override to loop type 1), and checks every rate and loop record against
 the reference functions and the last carrier word against ``w + G2 * sum(ep) + G1 * ep`` in real
@@ -1285,7 +1287,7 @@ runs the two that measure these figures alone. The targets are the specification
      - ``loop_jitter``
    * - Longest packet job from its start to its rate write
      - 64 cycles
-     - 54 cycles (FLL), 57 cycles (any job outside the Kalman filter)
+     - 54 cycles (FLL), 59 cycles (any job outside the Kalman filter, 57 without the reads of `Next interval`_)
      - ``loop_load``, ``loop_function``
    * - 48 packets of 1 ms FLL jobs arriving together just after a handoff has started, last rate
        write after the first packet

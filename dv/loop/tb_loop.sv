@@ -107,6 +107,7 @@ module tb_loop;
   int unsigned expect_faults = 0;
   int unsigned expect_stale = 0;
   int unsigned expect_superseded = 0;
+  int unsigned late_packets = 0;
   int unsigned aborts_in_job = 0;
   int unsigned event_ready_percent = 60;
   int unsigned drop_percent = 10;
@@ -582,14 +583,23 @@ module tb_loop;
     // Let the stage word override the loop type now and then, or clear the override
     case (random_stage_writes ? $urandom_range(0, 4) : 4)
       0: cfg_send(CfgWrite, channel, slot, PageSeqStage, (32'(1) << StageLoopOverrideBit)
-                  | (32'($urandom_range(0, 3)) << StageLoopTypeLsb) | 32'(StageTrack));
-      1: cfg_send(CfgWrite, channel, slot, PageSeqStage, 32'(StageTrack));
+                  | (32'($urandom_range(0, 3)) << StageLoopTypeLsb) | 32'(StageTrack) | random_length_fields());
+      1: cfg_send(CfgWrite, channel, slot, PageSeqStage, 32'(StageTrack) | random_length_fields());
       default: ;
     endcase
+    // Give the new slot a random integration word now and then, which sets the next interval's length
+    if (random_stage_writes && $urandom_range(0, 1) == 0) cfg_send(CfgWrite, channel, slot, PageIntegCtrl, $urandom());
     if (random_stage_writes && $urandom_range(0, 3) == 0) cfg_send(CfgWrite, channel, slot, PageCorrCtrl, 32'($urandom_range(2, 16)));
     channels[channel].generation = generation;
     switch_channel(channel, generation, channels[channel].task_num, 0);
   endtask
+
+  // Coherent-length overrides of a stage word, none in a quarter of the draws
+  function automatic logic [31:0] random_length_fields();
+    if ($urandom_range(0, 3) == 0) return '0;
+    return (32'($urandom_range(0, 31)) << StageDataMsLsb) | (32'($urandom_range(0, 127)) << StagePilotMsLsb)
+           | (32'($urandom_range(0, 3)) << StageCombineLsb);
+  endfunction
 
   function automatic packet_t random_packet(channel_t channel, int length_ms);
     packet_t packet;
@@ -843,6 +853,14 @@ module tb_loop;
         typical_gains(gains);
         random_kalman_words();
         commit_loop(channel, $urandom_range(0, 3), gains, $urandom_range(0, 1));
+        // Now and then the last packet of the old generation comes after the switch, as in the
+        // receiver, and its job takes the new slot's length as the next one
+        if ($urandom_range(0, 1) == 0) begin
+          packet = random_packet(channel, $urandom_range(0, 1) ? 1 : 20);
+          packet.generation = packet.generation - 1'b1;
+          send_predicted(packet, 0, 0, 0);
+          late_packets++;
+        end
         send_predicted(random_packet(channel, 1), 0, 0, 0);
       end else if (action < 74) begin
         packet = random_packet(channel, 20);
@@ -930,6 +948,7 @@ module tb_loop;
       end
     end
     wait_idle();
+    $display("tb_loop: %0d packets of an old generation sent after their channel's switch", late_packets);
 
     // Compare the counters and the error register
     csr_access(0, LoopJobs, '0, value, error);
