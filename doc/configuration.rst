@@ -85,7 +85,7 @@ accesses (``CfgCopy`` and 56 words), so it occupies the copy engine for about 60
 The bus reaches the correlator array, the integration unit and the loop engine. Each unit is offered
 an access until it takes it, and then not again, and the access completes on the bus in the cycle in
 which the last of the three takes it. A unit never sees an access twice, because a unit that did
-would repeat it (the loop engine repeats its 21-word slot copy), and two units that stall in step
+would repeat it (the loop engine repeats its 20-word slot copy), and two units that stall in step
 could then keep the access from ever completing.
 
 Commit timing

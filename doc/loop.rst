@@ -127,7 +127,7 @@ aiding applies to all of it.
 Loop configuration words
 ------------------------
 
-The engine keeps page words 40 to 55, two words of the correlator group and one of the integration
+The engine keeps page words 40 to 53, two words of the correlator group and one of the integration
 group per slot. Gains are
 binary32. Word 40 is an integer control word. Every word resets to zero, which gives an FLL with all
 gains zero, so the rates stay at their start values until firmware writes gains.
@@ -198,7 +198,7 @@ gains zero, so the rates stay at their start values until firmware writes gains.
      - chip^2
    * - 54, 55
      - 
-     - Reserved, stored but never read
+     - Reserved, not kept
      -
    * - 11
      - ``PageCarrierFreq``
@@ -210,7 +210,7 @@ gains zero, so the rates stay at their start values until firmware writes gains.
      - chips per sample × 2^32
 
 The engine also stores ``PageCorrCtrl`` (word 7), ``PageSeqStage`` (word 56) and ``PageIntegCtrl``
-(word 24) whole in each slot (slot words 18, 19 and 20). A job uses the spacing field and the loop
+(word 24) whole in each slot (slot words 18, 19 and 14). A job uses the spacing field and the loop
 override, and the coherent-length fields of words 24 and 56 give the length of the next interval
 (see `Next interval`_). When
 ``StageLoopOverrideBit`` is set in the slot's stage word, the job runs the loop type in ``StageLoopTypeLsb`` instead of the one in ``PageLoopCtrl``,
@@ -1015,14 +1015,14 @@ event's generation and records the event's task number as the channel's owner.
 Commits and aborts
 ------------------
 
-A ``CfgCopy`` copies the 21 stored words of the other slot, one word per cycle, and holds the
-configuration ``ready`` low for 22 cycles while it does. A copy from a slot that has never been filled
+A ``CfgCopy`` copies the 20 stored words of the other slot, one word per cycle, and holds the
+configuration ``ready`` low for 21 cycles while it does. A copy from a slot that has never been filled
 since reset writes the reset values instead. ``CfgWrite`` of a stored word writes it into the slot,
 and writes of other words are ignored, except that the ``PAIR`` bit of ``PageCorrCtrl`` is kept to
 recognize paired slaves.
 
-The first ``CfgWrite`` of a kept word (7, 11, 14, 24, 40 to 55 or 56) to a slot that has never been
-filled since reset is held with ``ready`` low for 22 cycles while the engine writes the reset values into
+The first ``CfgWrite`` of a kept word (7, 11, 14, 24, 40 to 53 or 56) to a slot that has never been
+filled since reset is held with ``ready`` low for 21 cycles while the engine writes the reset values into
 that slot, and is then accepted. The slot counts as filled from then on. This matters for a commit to
 an idle channel, which writes its words straight into the active slot without a copy. The next
 start (a host start or a sequencer start) then copies those words forward with its ``CfgCopy``,

@@ -32,7 +32,7 @@ package loop_model_pkg;
 
   // Slot word of a loop page word, or -1 when the engine does not keep it
   function automatic int slot_index(int page_word);
-    if (page_word >= 40 && page_word <= 55) return page_word - 40;
+    if (page_word >= 40 && page_word <= 53) return page_word - 40;
     if (page_word == 11) return SlotCarrierFreqIndex;
     if (page_word == 14) return SlotCodeRateIndex;
     return -1;

@@ -31,6 +31,10 @@ module chp_loop_cfg_store
   localparam int unsigned AddressWidth = $clog2(Words);
   localparam int unsigned CopyCountWidth = $clog2(StoredSlotWords + 1);
 
+  // Loop words 54 and 55 are reserved and not kept, and their slot words hold the integration
+  // control word
+  localparam page_word_t KeptLoopLast = 6'd53;
+
   typedef logic [AddressWidth-1:0] address_t;
 
   logic write_enable;
@@ -80,7 +84,7 @@ module chp_loop_cfg_store
   always_comb begin
     map_valid = 1'b1;
     map_word  = '0;
-    if (cfg.access.word >= GroupLoopFirst && cfg.access.word <= GroupLoopLast) begin
+    if (cfg.access.word >= GroupLoopFirst && cfg.access.word <= KeptLoopLast) begin
       map_word = slot_word_t'(cfg.access.word - GroupLoopFirst);
     end else if (cfg.access.word == PageCarrierFreq) begin
       map_word = SlotCarrierFreq;

@@ -37,7 +37,7 @@ package chp_loop_pkg;
   localparam int unsigned StateWordWidth = 5;
   localparam int unsigned SlotWords = 32;
   localparam int unsigned SlotWordWidth = 5;
-  localparam int unsigned StoredSlotWords = 21;
+  localparam int unsigned StoredSlotWords = 20;
 
   typedef logic [StateWordWidth-1:0] state_word_t;
   typedef logic [SlotWordWidth-1:0] slot_word_t;
@@ -48,8 +48,9 @@ package chp_loop_pkg;
   localparam state_word_t StateKalmanFirst = 5'd3;
   localparam state_word_t StateKalmanLast = 5'd16;
 
-  // Slot word k holds page word 40 + k, then the two start rates, the correlator control word, the
-  // tracking stage word and the integration control word
+  // Slot word k holds page word 40 + k up to word 53, then the integration control word in place of
+  // the reserved words 54 and 55, the two start rates, the correlator control word and the tracking
+  // stage word
   localparam slot_word_t SlotLoopCtrl = 5'd0;
   localparam slot_word_t SlotFllGain1 = 5'd1;
   localparam slot_word_t SlotFllGain2 = 5'd2;
@@ -61,11 +62,11 @@ package chp_loop_pkg;
   localparam slot_word_t SlotCarrierAid = 5'd8;
   localparam slot_word_t SlotFllAssistGain2 = 5'd9;
   localparam slot_word_t SlotDllGain2 = 5'd10;
+  localparam slot_word_t SlotIntegCtrl = 5'd14;
   localparam slot_word_t SlotCarrierFreq = 5'd16;
   localparam slot_word_t SlotCodeRate = 5'd17;
   localparam slot_word_t SlotCorrCtrl = 5'd18;
   localparam slot_word_t SlotSeqStage = 5'd19;
-  localparam slot_word_t SlotIntegCtrl = 5'd20;
 
   // Early-late spacing of the correlator control word is in 1/16 chip
   localparam int unsigned SpacingFractionBits = 4;
