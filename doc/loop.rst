@@ -1274,16 +1274,16 @@ runs the two that measure these figures alone. The targets are the specification
      - ``loop_jitter``
    * - Phase jitter at 36 dB-Hz against the thermal-noise formula, 3,000 updates
      - within 1.0 dB
-     - 2.891 degrees against 2.881, +0.03 dB
+     - 2.926 degrees against 2.881, +0.14 dB
      - ``loop_jitter``
    * - Phase jitter at 31 dB-Hz against the thermal-noise formula, 3,000 updates
      - within 1.0 dB
-     - 5.244 degrees against 5.157, +0.15 dB
+     - 5.378 degrees against 5.157, +0.37 dB
      - ``loop_jitter``
    * - 1 ms FLL pull-in from a 100 Hz offset at 45 dB-Hz, frequency error left after 600 updates
        (a testbench check of the FLL, not a figure of the specification)
      - within 2 Hz
-     - 0.724 Hz
+     - -0.024 Hz
      - ``loop_jitter``
    * - Longest packet job from its start to its rate write
      - 64 cycles
@@ -1323,7 +1323,7 @@ runs the two that measure these figures alone. The targets are the specification
    * - Kalman phase jitter at 36 dB-Hz and 31 dB-Hz, 3,000 updates, reset oscillator parameters,
        ``qa`` = 0.01 and measurement noise from the C/N0 (reported beside the PLL's, no target)
      -
-     - 3.331 and 5.794 degrees (PLL 2.891 and 5.244)
+     - 3.353 and 5.605 degrees (PLL 2.926 and 5.378)
      - ``loop_jitter``
    * - NCO phase across a switch from the PLL to the Kalman filter and back, against runs without
        the switch
@@ -1332,7 +1332,7 @@ runs the two that measure these figures alone. The targets are the specification
      - ``loop_jitter``
    * - Largest phase error in the 400 updates after the switches, 36 dB-Hz
      - no slip (0.25 cycle)
-     - 0.029 cycle
+     - 0.024 cycle
      - ``loop_jitter``
    * - Kalman filter across 1 ms, 20 ms and 1 ms intervals at 45 dB-Hz with 20 Hz/s of Doppler rate,
        largest phase error in each segment
