@@ -73,6 +73,9 @@ each field has at most 16 significant bits and the scale is a power of two.
    * - ``len``
      - ``length_ms``
      - ms
+   * - ``lenn``
+     - Length of the channel's next interval (see `Next interval`_), read by the Kalman step only
+     - ms
 
 The meaning and scaling of the discriminators are given in the tracking document. The frequency
 discriminator measures the change of the prompt angle over one interval, so the engine converts it
@@ -124,7 +127,8 @@ aiding applies to all of it.
 Loop configuration words
 ------------------------
 
-The engine keeps page words 40 to 55 and two words of the correlator group per slot. Gains are
+The engine keeps page words 40 to 53, two words of the correlator group and one of the integration
+group per slot. Gains are
 binary32. Word 40 is an integer control word. Every word resets to zero, which gives an FLL with all
 gains zero, so the rates stay at their start values until firmware writes gains.
 
@@ -194,7 +198,7 @@ gains zero, so the rates stay at their start values until firmware writes gains.
      - chip^2
    * - 54, 55
      - 
-     - Reserved, stored but never read
+     - Reserved, not kept
      -
    * - 11
      - ``PageCarrierFreq``
@@ -205,8 +209,10 @@ gains zero, so the rates stay at their start values until firmware writes gains.
      - Start code rate word, read by the seed program
      - chips per sample × 2^32
 
-The engine also stores ``PageCorrCtrl`` (word 7) and ``PageSeqStage`` (word 56) whole in each slot
-(slot words 18 and 19), and a job uses their spacing field and loop override. When
+The engine also stores ``PageCorrCtrl`` (word 7), ``PageSeqStage`` (word 56) and ``PageIntegCtrl``
+(word 24) whole in each slot (slot words 18, 19 and 14). A job uses the spacing field and the loop
+override, and the coherent-length fields of words 24 and 56 give the length of the next interval
+(see `Next interval`_). When
 ``StageLoopOverrideBit`` is set in the slot's stage word, the job runs the loop type in ``StageLoopTypeLsb`` instead of the one in ``PageLoopCtrl``,
 and all other fields of ``PageLoopCtrl`` still apply. Every slot reads as the page reset values
 (spacing 8, no override) until it is written or copied into.
@@ -541,28 +547,56 @@ Rates
 The new rates take effect one dump after the end of the interval, ``ds = T/2 + d`` after the state's
 reference time (``d`` = 1 ms). The step predicts both errors to that point with the replica rates
 already written (the lead weights are ``lead2`` on ``u2`` and ``lead1`` on ``u1``, in ms, which add up
-to ``ds``) and chooses rates that cancel the errors over the next ``T`` seconds:
+to ``ds``) and chooses rates that cancel the errors over the next interval, ``Tn`` seconds long:
 
 ::
 
    Lp  = lead2 u2 + lead1 u1,   Lc = lead2 c2 + lead1 c1
    e   = phi+ + f+ ds + r+ ds^2/2 - Lp
    t   = tau+ + A (f+ ds + r+ ds^2/2) - Lc
-   fm  = f+ + r+ (ds + T/2)
-   u   = fm + e / T                   (carrier Doppler, Hz)
-   c   = A fm + t / T                 (code Doppler, chips/s)
+   fm  = f+ + r+ (ds + Tn/2)
+   u   = fm + e / Tn                  (carrier Doppler, Hz)
+   c   = A fm + t / Tn                (code Doppler, chips/s)
    carrier_freq = fix(u * k_rate),  code_rate = (fix(c * k_rate) + 2^31) mod 2^32
 
-The rates assume that the next interval has the length of this one, because the engine does not
-know the next length until its packet arrives. At a change to a longer interval, the rate of the last
-short step therefore stays in force for the whole first long interval and one dump more, and its
-phase correction ``e / T`` moves the phase by ``e (T_new + d) / T`` instead of ``e``. From 1 ms to
-20 ms that is 21 times the last predicted error, which the first long step measures and removes. At
-a change to a shorter interval the first short step follows within one dump. The step stores the
-state, the ten covariance terms, ``T/2``, ``hist3`` and ``tail``, and shifts ``u`` and ``c`` into the
-histories.
+The new rates stay in force from ``ds`` until the rates of the next step take effect, ``Tn`` later.
+``Tn`` is ``lenn * k_ms``, so the rates steer the errors out over that interval whatever its
+length. When the length does not change, ``Tn`` equals ``T`` bit for bit and the equations above
+give the rates of a step that assumed the same length again. At a change from 1 ms to 20 ms the last
+1 ms step therefore spreads its phase correction over the 20 ms interval that follows, and at a
+change from 20 ms to 1 ms the last 20 ms step removes its predicted error within the first 1 ms
+interval. The step stores the state, the ten covariance terms, ``T/2``, ``hist3`` and ``tail``, and
+shifts ``u`` and ``c`` into the histories. The next step's prediction takes the replica's advance
+from these histories and the two lengths, so it needs no record of ``Tn``.
 The loop record of a Kalman job carries ``f+`` and ``r+`` in payload word 3, ``phi+`` and the code
 Doppler in NCO units in word 4, and ``u`` in word 5.
+
+Next interval
+~~~~~~~~~~~~~
+
+A change of coherent length comes with a commit, so the length of the next interval is known from
+the slot of the new generation once the channel has switched. The engine keeps one bit per channel,
+the slot (``generation[0]``) of the last switch event it received for the channel, started or not.
+When a job is taken and its packet's slot differs from that bit, the interval after the packet runs
+under the other slot. If the other slot has been filled since reset, the job then reads its
+``PageSeqStage`` and ``PageIntegCtrl`` words, in the two cycles before its own three slot reads, and
+derives ``lenn`` from them exactly as the integration unit derives the interval length (see the
+tracking document):
+
+* The stage fields ``StageDataMs``, ``StagePilotMs`` and ``StageCombine`` replace ``DataMs``,
+  ``PilotMs`` and ``Combine`` when they are not 0, and a ``Combine`` of 3 is read as 2.
+* In pilot-only mode (``Combine`` = 1) the length is the pilot length, otherwise the data length.
+* The length is rounded down to a supported value (1, 2, 5, 10 or 20 ms for data, 1, 2, 4, 5, 10,
+  20, 40, 60, 80 or 100 ms for pilot), and 0 is read as 1.
+
+In every other case ``lenn`` is the packet's ``length_ms``. The two reads add two cycles to the job
+whatever its loop type, and only the Kalman step uses ``lenn``.
+
+The switch of a commit is reported at the dump boundary where the new generation begins, and the
+register file forwards it to this engine within a few cycles. The last packet of the old
+generation needs the dump that ends at that boundary, and the integration unit offers it about 60
+cycles after that dump. The switch is therefore in when the job of that packet is taken. A switch
+that arrives after the take is not seen by the job, which then assumes that the length stays.
 
 Global parameters
 ~~~~~~~~~~~~~~~~~
@@ -956,9 +990,11 @@ than the one the channel's last seed ran for, or which arrives before any seed s
 an older task: it writes nothing and is counted in ``LoopStale``.
 
 A job reads its slot over its whole length: ``PageCorrCtrl``, ``PageSeqStage`` and ``PageLoopCtrl``
-in the three cycles after it is taken, and the gains and Kalman words when its program loads them,
+in the three cycles after it is taken (after the two reads of the next slot, see `Next interval`_),
+and the gains and Kalman words when its program loads them,
 up to the end of the job. Every field that a job uses is therefore taken from the slot of its
-packet's generation as the slot stood when the job was taken. To keep it so, from the cycle a job is
+packet's generation as the slot stood when the job was taken. The two words of the next slot are
+not held, because that slot is the active one, which a commit does not write while the channel runs. To keep it so, from the cycle a job is
 taken until it ends, the engine holds ``cfg.ready`` low for a ``CfgWrite`` of a kept word or a
 ``CfgCopy`` addressed to that channel and slot, and it takes no job whose slot a copy is still
 writing. A write held in this way applies to the next job that reads the slot. A commit writes the
@@ -985,8 +1021,8 @@ since reset writes the reset values instead. ``CfgWrite`` of a stored word write
 and writes of other words are ignored, except that the ``PAIR`` bit of ``PageCorrCtrl`` is kept to
 recognize paired slaves.
 
-The first ``CfgWrite`` of a kept word (7, 11, 14, 40 to 55 or 56) to a slot that has never been filled
-since reset is held with ``ready`` low for 21 cycles while the engine writes the reset values into
+The first ``CfgWrite`` of a kept word (7, 11, 14, 24, 40 to 53 or 56) to a slot that has never been
+filled since reset is held with ``ready`` low for 21 cycles while the engine writes the reset values into
 that slot, and is then accepted. The slot counts as filled from then on. This matters for a commit to
 an idle channel, which writes its words straight into the active slot without a copy. The next
 start (a host start or a sequencer start) then copies those words forward with its ``CfgCopy``,
@@ -1183,7 +1219,9 @@ from `Handoff`_. It also checks that every answer starts at chip 0 with a fracti
 no more than one code period plus one sample after the request. It runs with the result stream
 ready 40 % of the time and also covers the fault cases and a reset in the middle of a handoff. ``loop_function`` checks every job of every program, the Kalman and switch programs
 included, bit for bit against the reference functions, with random loop types, stage overrides,
-spacings, global parameters, faults, stale packets, aborts and resets. ``loop_pll_handover`` starts a
+spacings, global parameters, faults, stale packets, aborts and resets. Its commits write random
+integration words and stage length fields, and after half of them the last packet of the old
+generation comes after the switch, so its job takes the next slot's length. ``loop_pll_handover`` starts a
 channel in the FLL from an idle-channel commit, hands it over to PLL2 with the tracking stage word
 that the sequencer writes (override to loop type 1), and checks every rate and loop record against
 the reference functions and the last carrier word against ``w + G2 * sum(ep) + G1 * ep`` in real
@@ -1197,19 +1235,24 @@ well as the sets' reset values, their read-back and the unmapped words around th
 (``CfgCopy`` into the pending slot, a new loop page with stage and spacing words, and the switch
 event) at every relative offset from a copy taken 49 cycles before the job's decode to one taken
 11 cycles after it, and checks the job of the old generation and the next job of the new one against
-the reference functions under their own slots. It then writes single slot words (loop control,
+the reference functions under their own slots. When the switch came in before the old job was taken,
+the reference gives that job the new slot's length as its next one (see `Next interval`_). It then writes single slot words (loop control,
 stage, spacing, a gain or a Kalman word) into the slot of a job at every offset from 8 cycles before
 its decode to 70 cycles after it, which is past the end of every job outside the Kalman filter, and
 checks that the job ran on the words it found when it was taken. ``loop_kalman_length`` tracks a signal with a Doppler rate of 20 Hz/s at 45 dB-Hz with the
 Kalman filter in the correlator-domain model of ``loop_jitter``, for 400 intervals of 1 ms, 150 of
-20 ms and 400 of 1 ms, with a loop-group commit of the measurement noise for the new length at each
-change. It sets ``LoopInitDoppler`` to 25 Hz^2 and ``LoopInitRate`` to 1,000 (Hz/s)^2, so that the
+20 ms and 400 of 1 ms. Each change is a commit of the new length and of the measurement noise for
+it, whose switch comes before the last packet of the old length, as in the receiver. The change to
+20 ms sets ``PilotMs`` of ``PageIntegCtrl`` and the change back sets ``StagePilotMs`` of the stage
+word, so the last step of each length reads the next length from both sources. It sets ``LoopInitDoppler`` to 25 Hz^2 and ``LoopInitRate`` to 1,000 (Hz/s)^2, so that the
 initial covariance covers the start error of 3 Hz and the Doppler rate. Every rate is checked bit for bit against the reference functions. Every step after the
 third is also checked against a float64 filter written from `Kalman filter`_, which takes the
 span between interval middles and the replica's advance over it from the test's own record of when
-each written rate applied, so it shares neither the program listing nor the weight table. The test
+each written rate applied and the next interval's length from its own plan, so it shares neither
+the program listing, the weight table nor the engine's length decoding. The test
 also checks the phase error, the code error and the phase lock detector of the integration unit
-(``cos 2 phi`` smoothed with a shift of 3, threshold 0.8 as at reset), from the 200th interval on.
+(``cos 2 phi`` smoothed with a shift of 3, threshold 0.8 as at reset), from the 200th interval on,
+and prints the largest phase error in the first two intervals after each change.
 The tests run in ``make test``, and ``python3 scripts/run_tests.py loop_jitter loop_load``
 runs the two that measure these figures alone. The targets are the specification's.
 
@@ -1235,7 +1278,7 @@ runs the two that measure these figures alone. The targets are the specification
      - ``loop_jitter``
    * - Phase jitter at 31 dB-Hz against the thermal-noise formula, 3,000 updates
      - within 1.0 dB
-     - 5.165 degrees against 5.157, +0.01 dB
+     - 5.378 degrees against 5.157, +0.37 dB
      - ``loop_jitter``
    * - 1 ms FLL pull-in from a 100 Hz offset at 45 dB-Hz, frequency error left after 600 updates
        (a testbench check of the FLL, not a figure of the specification)
@@ -1244,7 +1287,7 @@ runs the two that measure these figures alone. The targets are the specification
      - ``loop_jitter``
    * - Longest packet job from its start to its rate write
      - 64 cycles
-     - 54 cycles (FLL), 57 cycles (any job outside the Kalman filter)
+     - 54 cycles (FLL), 59 cycles (any job outside the Kalman filter, 57 without the reads of `Next interval`_)
      - ``loop_load``, ``loop_function``
    * - 48 packets of 1 ms FLL jobs arriving together just after a handoff has started, last rate
        write after the first packet
@@ -1271,16 +1314,16 @@ runs the two that measure these figures alone. The targets are the specification
      - ``loop_handoff``
    * - Longest Kalman step from its start to its rate write (with the switch program into the filter)
      - 1,200 cycles
-     - 500 cycles (543 cycles)
+     - 503 cycles (546 cycles)
      - ``loop_load``
    * - 48 Kalman steps of 1 ms arriving together, last rate write after the first packet
      - 81,840 cycles (1 ms)
-     - 25,179 cycles (31 %)
+     - 25,323 cycles (31 %)
      - ``loop_load``
    * - Kalman phase jitter at 36 dB-Hz and 31 dB-Hz, 3,000 updates, reset oscillator parameters,
        ``qa`` = 0.01 and measurement noise from the C/N0 (reported beside the PLL's, no target)
      -
-     - 3.353 and 5.518 degrees (PLL 2.926 and 5.165)
+     - 3.353 and 5.605 degrees (PLL 2.926 and 5.378)
      - ``loop_jitter``
    * - NCO phase across a switch from the PLL to the Kalman filter and back, against runs without
        the switch
@@ -1289,32 +1332,32 @@ runs the two that measure these figures alone. The targets are the specification
      - ``loop_jitter``
    * - Largest phase error in the 400 updates after the switches, 36 dB-Hz
      - no slip (0.25 cycle)
-     - 0.029 cycle
+     - 0.024 cycle
      - ``loop_jitter``
    * - Kalman filter across 1 ms, 20 ms and 1 ms intervals at 45 dB-Hz with 20 Hz/s of Doppler rate,
        largest phase error in each segment
      - no slip (0.25 cycle)
-     - 0.025, 0.143 and 0.025 cycle
+     - 0.025, 0.012 and 0.025 cycle
+     - ``loop_kalman_length``
+   * - The same, largest phase error in the first two intervals after the change to 20 ms and after
+       the change back to 1 ms (reported, no target)
+     -
+     - 0.009 and 0.003 cycle
      - ``loop_kalman_length``
    * - The same, lowest smoothed ``cos 2 phi`` of the phase lock detector in each segment
      - 0.8 (lock kept)
-     - 0.907, 0.725 and 0.926 (missed in the 20 ms segment)
+     - 0.907, 0.977 and 0.926
      - ``loop_kalman_length``
    * - The same, 947 Kalman steps against the float64 filter, largest difference as a share of the
        tolerance (2 × 10^-4 Hz or chip/s, 2 × 10^-6 cycle, plus 10^-5 of the value)
      - 1
-     - 0.044
+     - 0.040
      - ``loop_kalman_length``
    * - Standard cells of ``chp_loop`` with the Kalman program at full size (48 channels), SRAM
        macros excluded
      - 50,000
      - 48,185 (6,374 flops)
      - ``make synth_unit UNIT=chp_loop``
-
-The lock detector misses its threshold in the first two 20 ms intervals after the change from 1 ms.
-The last 1 ms step wrote a phase correction of about 13 Hz, which stayed in force for 21 ms instead
-of 1 ms (see `Rates`_), so the phase error rose to 0.12 and 0.14 cycle before the first 20 ms step
-removed it, and the smoothed ``cos 2 phi`` fell to 0.725 before it recovered.
 
 The Kalman filter's jitter is above the PLL's because the reset ``h0`` and ``h-2`` describe a
 crystal oscillator whose phase noise the filter follows, while the model's carrier carries no

@@ -59,6 +59,10 @@ module tb_loop;
     int spacing[2];
     int override[2];
     int gain_set[2];
+    logic [31:0] stage_word[2];
+    logic [31:0] integ_ctrl[2];
+    // Slot of the last switch event sent, which names the slot of the next interval
+    bit switch_slot;
     epoch_t epoch;
   } channel_model_t;
 
@@ -103,6 +107,7 @@ module tb_loop;
   int unsigned expect_faults = 0;
   int unsigned expect_stale = 0;
   int unsigned expect_superseded = 0;
+  int unsigned late_packets = 0;
   int unsigned aborts_in_job = 0;
   int unsigned event_ready_percent = 60;
   int unsigned drop_percent = 10;
@@ -334,13 +339,15 @@ module tb_loop;
       channels[channel].spacing[slot] = channels[channel].spacing[!slot];
       channels[channel].override[slot] = channels[channel].override[!slot];
       channels[channel].gain_set[slot] = channels[channel].gain_set[!slot];
+      channels[channel].stage_word[slot] = channels[channel].stage_word[!slot];
+      channels[channel].integ_ctrl[slot] = channels[channel].integ_ctrl[!slot];
       channels[channel].filled[slot] = 1;
     end else if (op == CfgCopy) begin
       fill_from_reset(channel, slot);
     end else begin
       // Fill a never-filled slot with reset values before the first kept word lands
       if (!channels[channel].filled[slot] && (slot_index(int'(word)) >= 0 || word == PageCorrCtrl
-                                              || word == PageSeqStage)) begin
+                                              || word == PageSeqStage || word == PageIntegCtrl)) begin
         fill_from_reset(channel, slot);
       end
       write_kept(channel, slot, word, data);
@@ -356,6 +363,8 @@ module tb_loop;
     channels[channel].spacing[slot] = 8;
     channels[channel].override[slot] = 0;
     channels[channel].gain_set[slot] = 0;
+    channels[channel].stage_word[slot] = page_reset_value(PageSeqStage);
+    channels[channel].integ_ctrl[slot] = page_reset_value(PageIntegCtrl);
     channels[channel].filled[slot] = 1;
   endfunction
 
@@ -367,7 +376,41 @@ module tb_loop;
     end else if (word == PageSeqStage) begin
       channels[channel].override[slot] = int'({data[StageLoopOverrideBit], data[StageLoopTypeLsb+:LoopTypeWidth]});
       channels[channel].gain_set[slot] = int'(data[StageGainSetLsb+:StageGainSetWidth]);
+      channels[channel].stage_word[slot] = data;
+    end else if (word == PageIntegCtrl) begin
+      channels[channel].integ_ctrl[slot] = data;
     end
+  endfunction
+
+  // Interval length of a slot as the integration unit derives it
+  function automatic int slot_length(channel_model_t model, logic slot);
+    int data_ms;
+    int pilot_ms;
+    int combine;
+    int lengths[$];
+    data_ms = model.stage_word[slot][StageDataMsLsb+:DataMsWidth] != 0
+              ? int'(model.stage_word[slot][StageDataMsLsb+:DataMsWidth])
+              : int'(model.integ_ctrl[slot][DataMsLsb+:DataMsWidth]);
+    pilot_ms = model.stage_word[slot][StagePilotMsLsb+:PilotMsWidth] != 0
+               ? int'(model.stage_word[slot][StagePilotMsLsb+:PilotMsWidth])
+               : int'(model.integ_ctrl[slot][PilotMsLsb+:PilotMsWidth]);
+    combine = model.stage_word[slot][StageCombineLsb+:StageCombineWidth] != 0
+              ? int'(model.stage_word[slot][StageCombineLsb+:StageCombineWidth])
+              : int'(model.integ_ctrl[slot][CombineLsb+:2]);
+    if (combine == int'(CombinePilot)) lengths = '{100, 80, 60, 40, 20, 10, 5, 4, 2};
+    else lengths = '{20, 10, 5, 2};
+    foreach (lengths[i]) begin
+      if ((combine == int'(CombinePilot) ? pilot_ms : data_ms) >= lengths[i]) return lengths[i];
+    end
+    return 1;
+  endfunction
+
+  // Length of the interval after a packet's: the slot of the channel's last switch when that is
+  // not the packet's own and has been filled, else the packet's length
+  function automatic int next_length(channel_model_t model, packet_t packet);
+    logic slot = packet.generation[0];
+    if (model.switch_slot != slot && model.filled[!slot]) return slot_length(model, !slot);
+    return int'(packet.length_ms);
   endfunction
 
   task automatic switch_channel(channel_t channel, generation_t generation, task_num_t task_num, bit started);
@@ -378,6 +421,7 @@ module tb_loop;
     @(negedge clk);
     ctrl.switch_valid = 1'b1;
     ctrl.switch_event = '{channel: channel, generation: generation, task_num: task_num, started: started};
+    channels[channel].switch_slot = generation[0];
     @(negedge clk);
     ctrl.switch_valid = 1'b0;
   endtask
@@ -434,6 +478,7 @@ module tb_loop;
       channels[c].started = 0;
       channels[c].filled[0] = 0;
       channels[c].filled[1] = 0;
+      channels[c].switch_slot = 0;
     end
     expected_rates.delete();
     expected_records.delete();
@@ -538,14 +583,23 @@ module tb_loop;
     // Let the stage word override the loop type now and then, or clear the override
     case (random_stage_writes ? $urandom_range(0, 4) : 4)
       0: cfg_send(CfgWrite, channel, slot, PageSeqStage, (32'(1) << StageLoopOverrideBit)
-                  | (32'($urandom_range(0, 3)) << StageLoopTypeLsb) | 32'(StageTrack));
-      1: cfg_send(CfgWrite, channel, slot, PageSeqStage, 32'(StageTrack));
+                  | (32'($urandom_range(0, 3)) << StageLoopTypeLsb) | 32'(StageTrack) | random_length_fields());
+      1: cfg_send(CfgWrite, channel, slot, PageSeqStage, 32'(StageTrack) | random_length_fields());
       default: ;
     endcase
+    // Give the new slot a random integration word now and then, which sets the next interval's length
+    if (random_stage_writes && $urandom_range(0, 1) == 0) cfg_send(CfgWrite, channel, slot, PageIntegCtrl, $urandom());
     if (random_stage_writes && $urandom_range(0, 3) == 0) cfg_send(CfgWrite, channel, slot, PageCorrCtrl, 32'($urandom_range(2, 16)));
     channels[channel].generation = generation;
     switch_channel(channel, generation, channels[channel].task_num, 0);
   endtask
+
+  // Coherent-length overrides of a stage word, none in a quarter of the draws
+  function automatic logic [31:0] random_length_fields();
+    if ($urandom_range(0, 3) == 0) return '0;
+    return (32'($urandom_range(0, 31)) << StageDataMsLsb) | (32'($urandom_range(0, 127)) << StagePilotMsLsb)
+           | (32'($urandom_range(0, 3)) << StageCombineLsb);
+  endfunction
 
   function automatic packet_t random_packet(channel_t channel, int length_ms);
     packet_t packet;
@@ -622,7 +676,7 @@ module tb_loop;
     outcome = loop_reference::run_job(job_slot(model, slot), globals,
                                       model.filled[slot] ? effective_type(model, slot) : 0,
                                       model.filled[slot] ? model.spacing[slot] : 8, model.words,
-                                      model.kalman_active, packet);
+                                      model.kalman_active, packet, next_length(model, packet));
     return outcome.fault;
   endfunction
 
@@ -644,7 +698,7 @@ module tb_loop;
       outcome = loop_reference::run_job(job_slot(model, slot), globals,
                         model.filled[slot] ? effective_type(model, slot) : 0,
                         model.filled[slot] ? model.spacing[slot] : 8, channels[packet.channel].words,
-                        channels[packet.channel].kalman_active, packet);
+                        channels[packet.channel].kalman_active, packet, next_length(model, packet));
       flags = {13'd0, outcome.unsupported, 1'b0, outcome.fault};
       if (outcome.fault) begin
         if (!optional) begin
@@ -799,6 +853,14 @@ module tb_loop;
         typical_gains(gains);
         random_kalman_words();
         commit_loop(channel, $urandom_range(0, 3), gains, $urandom_range(0, 1));
+        // Now and then the last packet of the old generation comes after the switch, as in the
+        // receiver, and its job takes the new slot's length as the next one
+        if ($urandom_range(0, 1) == 0) begin
+          packet = random_packet(channel, $urandom_range(0, 1) ? 1 : 20);
+          packet.generation = packet.generation - 1'b1;
+          send_predicted(packet, 0, 0, 0);
+          late_packets++;
+        end
         send_predicted(random_packet(channel, 1), 0, 0, 0);
       end else if (action < 74) begin
         packet = random_packet(channel, 20);
@@ -886,6 +948,7 @@ module tb_loop;
       end
     end
     wait_idle();
+    $display("tb_loop: %0d packets of an old generation sent after their channel's switch", late_packets);
 
     // Compare the counters and the error register
     csr_access(0, LoopJobs, '0, value, error);
