@@ -1167,6 +1167,8 @@ package chp_retune_tests;
     bit kalman_active;
     int kalman_jobs;
     int long_jobs;
+    bit switched[MaxChannels];
+    generation_t switched_generation[MaxChannels];
 
     function new(chp_env env);
       super.new(env);
@@ -1178,6 +1180,40 @@ package chp_retune_tests;
       super.hardware_reset();
       foreach (words[k]) words[k] = '0;
       kalman_active = 0;
+      foreach (switched[k]) switched[k] = 0;
+    endfunction
+
+    // Keep the generation of every channel's last switch, started or not
+    virtual function void switch_event(switch_t item);
+      super.switch_event(item);
+      if (int'(item.channel) < MaxChannels) begin
+        switched[item.channel] = 1;
+        switched_generation[item.channel] = item.generation;
+      end
+    endfunction
+
+    // Length of the interval after a packet, from the slot of the channel's last switch when the
+    // packet belongs to the other slot (loop document, Next interval), or -1 when it stays
+    function int next_length(int channel, generation_t generation);
+      logic [31:0] integ;
+      logic [31:0] stage_word;
+      int data_ms;
+      int pilot_ms;
+      int combine;
+      if (!switched[channel] || switched_generation[channel][0] == generation[0]) return -1;
+      integ = slots.word(channel, switched_generation[channel], PageIntegCtrl);
+      stage_word = slots.word(channel, switched_generation[channel], PageSeqStage);
+      data_ms = int'(integ[DataMsLsb+:DataMsWidth]);
+      pilot_ms = int'(integ[PilotMsLsb+:PilotMsWidth]);
+      combine = int'(integ[CombineLsb+:2]);
+      if (stage_word[StageDataMsLsb+:5] != 0) data_ms = int'(stage_word[StageDataMsLsb+:5]);
+      if (stage_word[StagePilotMsLsb+:7] != 0) pilot_ms = int'(stage_word[StagePilotMsLsb+:7]);
+      if (stage_word[StageCombineLsb+:StageCombineWidth] != 0) begin
+        combine = stage_word[StageCombineLsb+:StageCombineWidth] == 2'd1 ? 1 : 2;
+      end
+      if (combine == 3) combine = 2;
+      return combine == 1 ? ref_track_idu_pkg::pilot_length(pilot_ms)
+                          : ref_track_idu_pkg::data_length(data_ms);
     endfunction
 
     virtual function void packet(packet_t item);
@@ -1212,7 +1248,8 @@ package chp_retune_tests;
         words[1] = loop.channels[channel].a;
         words[2] = loop.channels[channel].v;
       end
-      result = loop_model_pkg::loop_reference::run_job(slot, globals, loop_type, spacing, words, kalman_active, item);
+      result = loop_model_pkg::loop_reference::run_job(slot, globals, loop_type, spacing, words, kalman_active, item,
+                                                        next_length(channel, item.generation));
       if (loop_type == int'(LoopKalman)) kalman_jobs++;
       if (loop_type == int'(LoopKalman) && item.length_ms > 1) long_jobs++;
       if (job.outcome == JobUnsupported) begin

@@ -923,6 +923,10 @@ package chp_abort_tests;
     bench.info($sformatf("channel %0d released at sample %0d, %0d starts seen", named, log.last_index,
                          log.starts[named].size()));
 
+    // Let the release's record land first. The DMA drops a sequencer record offered while the
+    // previous one still waits in its landing register, and the sequencer only counts the drop.
+    env.cycles(1_000);
+
     // Hand off the other channel from the held result, and release it after its start
     log.tag(commanded, generation, task_num);
     env.host.write_ok(WindowSeq + 16'(SeqCommand), (32'(SeqOpHandoff) << SeqCommandOpLsb) | 32'(commanded));
