@@ -234,9 +234,9 @@ reaches the same case, marked "in CI".
      - The coarse-mode C/N0 block ratio is mapped so that folded noise reads as unfolded noise, the
        two-quadrant frequency error is doubled, the phase detector is held clear in coarse mode, and
        the reset lock and NH20 search settings are set with a stated margin (tracking document).
-     - ``idu_noise_locks`` (100,000 noise-only dumps through each stage's settings, no false stage lock
-       within its dwell; in CI ``idu_noise_locks_short`` with 10,000), ``idu_signal_locks`` (31 dB-Hz
-       per component locks within the dwell), ``cascade_satellite_off`` (noise-only NH20 search at the top
+     - ``idu_noise_locks_reset`` (100,000 noise-only dumps through each stage's settings, no false stage
+       lock within its dwell; in CI ``idu_noise_locks_reset_short`` with 10,000),
+       ``idu_signal_locks_reset`` (34 dB-Hz of total C/N0 locks within the dwell), ``cascade_satellite_off`` (noise-only NH20 search at the top
        level; in CI ``idu_noise_locks_short`` reaches the case, and ``cascade_nh20_timeout`` crosses the
        same stages to manual)
    * - TR-9
@@ -260,19 +260,18 @@ reaches the same case, marked "in CI".
        after a change of coherent length mispredicted, and 1 ms steps led their rates by half the wait.
      - medium
      - The prediction spans the time between interval middles, and the rate lead covers the whole wait.
-       The phase correction of the last step before a longer interval still stays in force until the
-       next dump boundary.
+       The phase correction of the last step before a change of length is spread over the next
+       interval (TR-15).
      - ``loop_kalman_length`` (1 ms, 20 ms, 1 ms against the reference functions and a float64 filter).
-       It fails on its phase lock check after the change to 20 ms and is a known issue.
    * - TR-12
      - A reacquisition start could wait up to 60 ms behind commits held for NH20 boundaries, longer than
        the reset start lead of 25 ms, and each NH20 decision reached its commit one NH20 period late.
      - medium
      - A sequencer commit is held only when it can change the coherent lengths, and the reset
-       ``SeqStartLead`` is 45 ms, which covers the computed worst wait of 41 ms.
-     - ``seq_directed`` (which commits are held), ``cascade_track`` (in CI ``cascade_track_short``, first tracking dump within two code
-       periods of the NH20 decision). The worst wait of 41 ms is computed in the sequencer document and
-       is not reached by a test at the reset start lead.
+       ``SeqStartLead`` is 65 ms, which covers the computed worst wait of 61 ms (TR-17).
+     - ``seq_directed`` (which commits are held), ``cascade_track`` (in CI ``cascade_track_short``, first
+       tracking dump within two code periods of the NH20 decision). The worst wait is reached by
+       ``seq_start_lead`` (TR-17).
    * - TR-13
      - With the FFT's delay lines in macros, an acquisition soft reset that met a spectrum write in its
        first cycle was counted as a write-queue overflow.
@@ -290,3 +289,59 @@ reaches the same case, marked "in CI".
        cycle, and up to 18 channels can change commit state in one cycle, and every RAM arrangement
        that gives that bandwidth costs more area (correlator document, Storage; physical document).
      - ``make synth`` per-unit figures. The rule stays unmet for these arrays and is listed.
+   * - TR-15
+     - A Kalman channel changed from 1 ms to 20 ms by a commit. The last 1 ms step's phase correction
+       stayed in force for the 21 ms up to the next dump boundary, so the phase error reached 0.143
+       cycle and the smoothed phase lock fell to 0.725 against 0.8.
+     - medium
+     - The loop engine keeps the slot of each channel's last switch and the integration word of each
+       slot. A job whose packet belongs to the slot before the switch derives the next interval's
+       length from the new slot as the integration unit does, and the Kalman step computes its rates
+       over that length (loop document, Next interval).
+     - ``loop_kalman_length`` (1, 20 and 1 ms, the change made once by the integration word and once by
+       the stage override, lowest smoothed phase lock 0.907, 0.977 and 0.926), ``loop_function``
+       (old-generation packets after commits of random lengths). ``retune_kalman_length`` (top level,
+       Kalman channel from 1 ms to 20 ms by a commit) fails and is a known issue: its switch lands
+       10 ms before the integration unit's next 20 ms interval, so the last 1 ms rate stays in force
+       for 30 ms, and the fix covers only the interval's own length.
+   * - TR-16
+     - After an abort, a host handoff command or a named acquisition result started new work on the
+       idle channel. Its stage-change records carried the aborted task's number, and the DMA discarded
+       every record of the channel until its next start, so the host never saw the handoff, its
+       timeout or the narrow search.
+     - medium
+     - Until the next start, the channel's records carry the generation and task number that the abort
+       gave the channel and set ``AfterAbortBit`` (flags bit 0). The DMA keeps flagged sequencer
+       records, and two abort-tag checkers on ``chp_seq`` check plain and flagged records.
+     - ``seq_after_abort``, ``top_abort_new_work`` and ``top_abort_new_work_backpressure`` (two idle
+       channels aborted, one handed off from a named result and one by a host command, every record in
+       memory against the model)
+   * - TR-17
+     - At the reset stage registers, a loop fault just after the commit of tracking step 1 was armed
+       made the reacquisition start wait 60 ms, longer than the reset start lead of 45 ms, so the start
+       was refused. The computed 41 ms assumed that a commit completes 1 ms after its switch, but it
+       completes with the loop engine's first packet of the new generation, 20 to 39 ms later at 20 ms.
+     - high
+     - The sequencer document computes the worst wait as 61 ms, and the reset ``SeqStartLead`` is
+       65 ms (1,329,900 samples).
+     - ``seq_start_lead`` (the exact sequence at the reset stage registers, 60.0 ms measured, start not
+       refused)
+   * - TR-18
+     - A satellite of 31 dB-Hz total C/N0 did not reach frequency lock in the 1,000 ms pull-in at the
+       reset lock settings (20 of 48 channels), and the lock smoothing shifts, shared by every interval
+       length, gave the frequency lock detector a 5 s time constant at 20 ms.
+     - medium
+     - The integration unit shortens the phase and frequency smoothing shifts by the interval's length
+       class, to no less than 3, so a shift of s gives 2^s to 2^(s+1) ms at every length. The tracking
+       document gives a weak-signal setting of the lock words and stage dwells that takes 31 dB-Hz
+       total to all three locks, with its cost in time to lock.
+     - ``idu_signal_locks`` (31 dB-Hz total at the weak-signal setting), ``idu_noise_locks`` (100,000
+       noise-only dumps a stage at that setting, no stage lock; in CI ``idu_noise_locks_short``),
+       ``cascade_track``
+   * - TR-19
+     - The harness's first wait for a falling clock edge could fire at time 0 or one period later,
+       depending on the random initial value of the clock and the order of initial blocks, so a test
+       could start one cycle later when its testbench gained an initial block.
+     - low
+     - The testbench models start at the clock's first rising edge, which cannot fall at time 0.
+     - Every top-level test (``top_regs_reset`` and nine others were run on the change)

@@ -161,30 +161,34 @@ Each figure names the make target that measured it. Targets are the requirements
 | Figure | Target | Measured | Make target (test) |
 | --- | --- | --- | --- |
 | Realized noise bandwidth of a 10 Hz pilot PLL at T = 20 ms | 10 Hz | 10.035 Hz (gains carried over from the analog loop: 18.47 Hz) | `make jitter` |
-| Phase jitter against the thermal-noise formula, 36 dB-Hz, 3,000 updates | within 1.0 dB | +0.14 dB (Kalman filter 3.35° beside the PLL's 2.93°) | `make jitter` |
-| Phase jitter against the thermal-noise formula, 31 dB-Hz, 3,000 updates | within 1.0 dB | +0.01 dB (Kalman filter 5.52° beside the PLL's 5.17°) | `make jitter` |
+| Phase jitter against the thermal-noise formula, 36 dB-Hz, 3,000 updates | within 1.0 dB | +0.14 dB (2.93° against 2.88°; Kalman filter 3.35°) | `make jitter` |
+| Phase jitter against the thermal-noise formula, 31 dB-Hz, 3,000 updates | within 1.0 dB | +0.37 dB (5.38° against 5.16°; Kalman filter 5.61°) | `make jitter` |
 | Carrier NCO phase across a switch between PLL and Kalman filter, both ways | 1 LSB | 0 LSB | `make jitter` |
-| Longest Kalman step, start to rate write; 48 Kalman steps of 1 ms arriving together | 1,200 cycles; 1 ms | 500 cycles (543 with the switch program); 25,179 cycles (31 % of 1 ms) | `make test` (`loop_load`) |
-| Longest FLL/PLL/DLL job, start to rate write | 64 cycles | 57 cycles | `make test` (`loop_function`) |
+| Longest Kalman step, start to rate write; 48 Kalman steps of 1 ms arriving together | 1,200 cycles; 1 ms | 503 cycles (546 with the switch program); 25,323 cycles (31 % of 1 ms) | `make test` (`loop_load`) |
+| Longest FLL/PLL/DLL job, start to rate write | 64 cycles | 59 cycles | `make test` (`loop_function`) |
 | 48 channels in 1 ms FLL pull-in, dumps on one sample, worst write-back after its dump | 4,092 cycles (50 µs), none missed | 2,893 cycles (35.3 µs), none missed; 2,946 cycles with a handoff job just ahead on the loop engine's testbench | `make test` (`track_load48`, `loop_load`) |
 | Handoff error against the true code phase and Doppler, 400 random cases | 0.25 chip, 25 Hz (loop document) | 0.130 chip, 0.689 Hz | `make test` (`loop_handoff`) |
 | 48 dumps on one sample into a sink taking one every 32 cycles | no overrun | no overrun | `make test` (`corr_array_bunched`, `top_corr_all_channels`) |
 | DLL discriminator at zero Doppler, 1/8-chip early-late spacing, over fractions 0.125 to 0.375 | no dead zone | (E−L)/(E+L) falls linearly from +0.143 to −0.143 | `make test` (`corr_array_dll_zero_doppler`) |
-| Latched code and carrier states against the model's integer states | equal | equal at every epoch of every test | `make test` (`top_latch_rollover`, `track_epochs`) |
-| Dumps, packets, rate writes and records of a closed loop against the model | bit-exact | bit-exact | `make test` (`track_closed_loop`, `track_dual_closed_loop`) |
-| Dumps of untouched channels with and without a retask, loop-gain, spacing, epoch-rate, antenna or loop-type change, or reprogrammed acquisition | bit-identical | bit-identical | `make test` (`retune_prn`, `retune_bandwidth`, `retune_spacing`, `retune_epoch_rate`, `retune_antenna`, `retune_loop_switch`, `retune_acquisition`) |
+| Latched code and carrier states against the model's integer states | equal | equal at every epoch of every test | `make test` (`top_latch_rollover`), `make regress` (`track_epochs`) |
+| Dumps, packets, rate writes and records of a closed loop against the model | bit-exact | bit-exact | `make test` (`cascade_track_short`, `retune_kalman_length`), `make regress` (`track_closed_loop`, `track_dual_closed_loop`) |
+| Dumps of untouched channels with and without a retask, loop-gain, spacing, epoch-rate, antenna or loop-type change, or reprogrammed acquisition | bit-identical | bit-identical | `make test` (`retune_prn`, `retune_bandwidth`, `retune_spacing`, `retune_epoch_rate`, `retune_antenna`, `retune_loop_switch`), `make regress` (`retune_acquisition`) |
 | Latched carrier phase of the touched channel across a switch from the FLL to the Kalman filter and back, against the NCO model | 1 LSB | 0 LSB | `make test` (`retune_loop_switch`) |
 | Acquisition peaks, sums and floor against a float search of the same snapshot | lag and bin exact | exact, powers within 0.5 % | `make test` (`acq_search`, `acq_strong_weak`, `acq_stride`, `acq_sign_per_block`) |
 | Full search of one PRN, 41 bins of 500 Hz, 10 blocks, both hypotheses, at 32,768 points | 493 ms budget, 600 ms limit | 40,337,701 engine cycles, 492.88 ms at 81.84 MHz, with 1,853,858 checks against the model and none failed (the run takes about 4,300 CPU seconds, so it is not in CI) | `make acq_search` |
 | Peak-to-floor ratio against a NumPy float64 search of the exported snapshot, with code phase and bin | within 1.0 dB, equal | 0.00 dB and 0.01 dB on two PRNs, equal | `make test` (`acq_cold`) |
 | Engine cycles of one 32,768-point pass | 32,768 a pass | 32 passes and 364 cycles in a full-size job | `make test` (`acq_full_size`) |
-| Heading: pair phase-difference records against the model's value, dual build | equal | equal, every pair record in order; worst 0.0279 cycle from the signal's offset | `make test` (`heading_pairs`, `heading_pair_move`) |
+| Heading: pair phase-difference records against the model's value, dual build | equal | equal, every pair record in order; worst 0.0279 cycle from the signal's offset | `make test` (`heading_pair_move`), `make regress` (`heading_pairs`) |
 | Decoded navigation bits against the model's Viterbi decoder on the same soft symbols, top level | equal | equal on four channels from 30 to 40 dB-Hz, with two slips and one erased symbol (4 records, depth 1) | `make test` (`fec_bits`) |
 | Abort to idle, all 48 channels aborted together while running with records in flight, nothing of an aborted task in memory after its abort | 4,092 cycles (50 µs) | 918 cycles (11.2 µs), on channel 47; no record of an aborted task after its abort | `make test` (`top_abort_all`) |
-| Noise-only channels meeting a stage's lock requirement within its dwell, 100,000 noise-only dumps through each of pull-in, NH20 search and tracking steps 0 and 1, reset lock settings | none | none (0 of 100, 500, 500 and 500 runs); per decision: code lock 3.2e-3, 1.1e-2, 3.2e-3 and 2.2e-4, frequency and phase lock 0; no NH20 phase decided in 1,000 searches | `make test` (`idu_noise_locks`) |
-| Lock of a 31 dB-Hz signal (per component) within the dwell, 48 channels, reset lock settings | within the dwell | frequency lock in pull-in after 219 ms median, 419 ms longest (dwell 1,000 ms); NH20 phase after 87 ms median, 99 ms longest (dwell 200 ms) | `make test` (`idu_signal_locks`) |
-| Sequencer cascade from handoff to a 10 Hz pilot PLL at 20 ms, each stage on its own gain set | all three locks | all three lock flags on every 20 ms packet from the second on, both channels; dumps, packets and rate writes bit-exact | `make test` (`cascade_track`) |
-| Mean C/N0 reading against the estimator's expectation for the front-end model's satellites, 1 ms pilot, open loop | within the derived tolerance | 35 dB-Hz: 30.35 against 31.26 dB-Hz (±2.07); 42 dB-Hz: 38.85 against 38.76 (±1.50); 50 dB-Hz: 46.89 against 46.59 (±1.61); mean offset −0.24 dB (±1.17) | `make test` (`top_cn0_truth`) |
+| Noise-only channels meeting a stage's lock requirement within its dwell, at least 100,000 noise-only dumps through each of pull-in, NH20 search and tracking steps 0 and 1, reset lock settings | none | none (0 of 100, 500, 500 and 500 runs); per decision: code lock 3.2e-3, 1.1e-2, 3.2e-3 and 2.2e-4, and in tracking step 1 frequency lock 1.4e-2 and phase lock 1.2e-1; no NH20 phase decided in 1,000 searches | `make regress` (`idu_noise_locks_reset`) |
+| The same at the weak-signal setting of the tracking document | none | none (0 of 34, 500, 167 and 167 runs); in tracking step 1 frequency lock 5.6e-3 and phase lock 9.7e-2 per decision | `make regress` (`idu_noise_locks`) |
+| Lock of a satellite of 34 dB-Hz total C/N0 within the dwells, 48 channels, reset lock settings | within the dwell | frequency lock in pull-in after 219 ms median, 419 ms longest (dwell 1,000 ms); NH20 phase after 87 ms median, 99 ms longest (dwell 200 ms); all three locks 379 ms median, 598 ms longest from the start | `make test` (`idu_signal_locks_reset`) |
+| Lock of a satellite of 31 dB-Hz total C/N0, 48 channels, weak-signal setting | within the dwell | frequency lock after 1,124 ms median, 2,426 ms longest (dwell 3,000 ms); NH20 phase after 88 ms median, 176 ms longest; all three locks 1,406 ms median, 2,621 ms longest from the start; 30 dB-Hz does not lock | `make test` (`idu_signal_locks`) |
+| Kalman tracking across a change of coherent length from 1 ms to 20 ms and back, lowest smoothed phase lock | 0.8 | 0.907, 0.977 and 0.926 in the three segments | `make test` (`loop_kalman_length`) |
+| Reacquisition start wait, loop fault just after the commit of tracking step 1 was armed, reset stage registers | 61 ms computed, 65 ms reset start lead | 60.0 ms, start not refused | `make test` (`seq_start_lead`) |
+| Sequencer cascade from handoff to a 10 Hz pilot PLL at 20 ms, each stage on its own gain set | all three locks | all three lock flags on every 20 ms packet from the second on, both channels; dumps, packets and rate writes bit-exact | `make regress` (`cascade_track`), `make test` (`cascade_track_short`, two 20 ms packets) |
+| Mean C/N0 reading against the estimator's expectation for the front-end model's satellites, 1 ms pilot, open loop | within the derived tolerance | 35 dB-Hz: 30.35 against 31.26 dB-Hz (±2.07); 42 dB-Hz: 38.85 against 38.76 (±1.50); 50 dB-Hz: 46.89 against 46.59 (±1.61); mean offset −0.24 dB (±1.17) | `make regress` (`top_cn0_truth`) |
 | Viterbi steps per second, traceback depth 64 (48 channels at 50 bps need 2,400) | 2,400 | 478,596 (171 cycles a step) | `make test` (`fec_throughput48`) |
 | Correlator invariants at one slice (`chp_corr`, four channels) | proved | all three proved unbounded (four tasks) | `make formal` |
 | Snapshot memory with one owner at a time, freed by the owner's soft reset (`chp_snapshot`, 20 samples) | proved | proved unbounded; the whole target in 1 min 50 s on a loaded machine | `make formal` |
@@ -201,7 +205,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | Standard cells of `chp_idu` at full size | 40,000 | 103,531 | `make synth_unit UNIT=chp_idu` |
 | Standard cells of one correlator slice | about 20,000 | 36,307 | `make synth_unit UNIT=chp_corr_slice` |
 | Standard cells of `chp_regs` at full size | 15,000 | 24,878 | `make synth_unit UNIT=chp_regs` |
-| Standard cells of `chp_seq` at full size | 15,000 | 14,642 | `make synth_unit UNIT=chp_seq` |
+| Standard cells of `chp_seq` at full size | 15,000 | 15,511 (14,642 before the records after an abort) | `make synth_unit UNIT=chp_seq` |
 
 The C/N0 estimate reads the pilot alone. For a satellite whose data and pilot carry equal power, as in
 the front-end model, it therefore reads 3.01 dB below the satellite's total C/N0, and the front end
@@ -220,12 +224,13 @@ Not measured in this release: a completed layout (`make pnr`, see Known issues).
 
 One test is listed in `dv/known_issues.txt`, where it fails without failing CI:
 
-- `loop_kalman_length` tracks with the Kalman filter across coherent lengths of 1 ms, 20 ms and 1 ms.
-  Every rate is bit-exact against the reference functions and every step agrees with a float64
-  filter, but after the change to 20 ms the smoothed phase lock detector falls to 0.725 against its
-  threshold of 0.8 (the phase error peaks at 0.143 cycle, without a slip). The phase correction of
-  the last 1 ms step is applied through the frequency word until the next dump boundary, 21 ms
-  later, because the loop engine does not know the next interval's length when it writes the rate.
+- `retune_kalman_length` commits a change from 1 ms to 20 ms pilot intervals to a channel tracking
+  on the Kalman filter. Every Kalman job, rate write and record matches the program model, but the
+  second 20 ms loop record has lost phase and frequency lock. The switch lands at the correlator's
+  NH20 boundary, 10 ms before the integration unit's next 20 ms interval starts, so the last 1 ms
+  rate stays in force for 30 ms, while the loop engine spreads that step's correction over the next
+  interval's 20 ms alone. When the switch meets the interval grid (`loop_kalman_length`), the lock
+  holds. A fix needs the loop engine to know the wait up to the next interval.
 
 It also holds one mutant row, which is reported by `make mutants` without failing it:
 
@@ -254,7 +259,9 @@ Targets missed:
   correlator slice gives 36,307 cells in `make synth_unit UNIT=chp_corr_slice` against about 20,000,
   and the FFT alone 62,831 in `make fft_area` against its share of 25,000. The loop engine's three
   global gain sets add about 960 flops and two 30-word read multiplexers to an engine that measured
-  48,185 cells against 50,000, so it is probably over its budget; it was not synthesized again.
+  48,185 cells against 50,000, and the next-length rule adds about 70 flops more, so it is probably
+  over its budget; it was not synthesized again. `chp_seq` went from 14,642 to 15,511 cells against
+  15,000 with the rule for records after an abort (`make synth_unit UNIT=chp_seq`, one attempt).
 - `make synth` of the single build was not run again on this release's tree, so the Yosys time of
   the hour that the architecture allows is measured only by an earlier run (52 min 22 s), and the
   single build's figures are from the earlier tree. The dual build's full-size `make synth` took
@@ -269,16 +276,25 @@ Targets missed:
 
 Known weaknesses:
 
-- The 31 dB-Hz lock run of `idu_signal_locks` is 31 dB-Hz per component. At 31 dB-Hz of total C/N0
-  the pull-in's frequency lock does not separate from noise at the reset settings. The first C/N0
-  block after a start is not smoothed, so noise passes the code lock threshold in about 2 % of first
-  blocks, which is why the per-decision code-lock rates of `idu_noise_locks` are not zero (no stage
-  requires code lock alone). The lock smoothing shifts are shared by every interval length, so at
-  20 ms the frequency lock detector's time constant is about 5 s.
-- The reset `SeqStartLead` of 45 ms covers the computed worst wait of a reacquisition start (41 ms,
-  sequencer document) at the reset stage registers only, and no test reaches that worst case. The
-  IDU's NH20 search still decides just after the correlator's NH20 boundary, so a tracking step 0
-  that changes the coherent length would again lose one NH20 period.
+- The reset lock settings lock satellites of 34 dB-Hz of total C/N0 or more. Weaker ones need the
+  weak-signal setting of the tracking document, which locks 31 dB-Hz total after 1.4 s median and
+  2.6 s longest, with a thin margin in the 3 s pull-in dwell, and does not lock 30 dB-Hz
+  (`idu_signal_locks`). Its phase-lock figures come from a unit test that holds the carrier phase,
+  so they leave out the jitter of a real loop. The first C/N0 block after a start is not smoothed, so
+  noise passes the code lock threshold in about 2 % of first blocks, which is why the per-decision
+  code-lock rates of the noise runs are not zero (no stage requires code lock alone).
+- The reset `SeqStartLead` of 65 ms covers the worst reacquisition wait of 61 ms at the reset stage
+  registers (sequencer document, `seq_start_lead` measures 60.0 ms), and it makes every
+  reacquisition start 20 ms later than a lead of 45 ms would. The IDU's NH20 search still decides
+  just after the correlator's NH20 boundary, so a tracking step 0 that changes the coherent length
+  would again lose one NH20 period.
+- A PLL or FLL-assisted PLL job before a change from 1 ms to 20 ms leaves its proportional phase
+  correction in force for the first 20 ms interval, as the Kalman step did before its fix. A float
+  model of the loop equations gives about twice the phase error in that interval (0.039 against
+  0.020 cycle rms at 31 dB-Hz), and `cascade_track`'s phase lock at the change depends on the timing
+  of the commit. The loop engine's next-length rule relies on the switch arriving before the last
+  packet of the old generation is taken, which the timing gives but no assertion checks, and it
+  repeats the integration unit's rounding of lengths.
 - The global gain sets of the loop engine and the global Kalman parameters are not double-buffered,
   and nothing checks that a set is rewritten only while no stage selects it. A configuration write
   held for a running job's slot can stall the configuration bus for up to one Kalman step (about
@@ -290,10 +306,10 @@ Known weaknesses:
   for a channel with no anchor. `top_abort_dump_waiting` relies on the order in which the IDU takes a
   bunch of dumps, which the specification does not state, and fails if no abort meets its dump.
   `acq_blank_capture` checks no commits, and at its gain target noise alone blanks some samples.
-- The sequencer's stage-change records for new work on an aborted idle channel (a host handoff
-  command, a named acquisition result) carry the last task number before the next start, so the DMA
-  discards them, and the sequencer has no abort-tag checker. Pair records are not checked by the
-  abort-tag checker, because they carry the task of whichever dump completed them.
+- Pair records are not checked by the abort-tag checker, because they carry the task of whichever
+  dump completed them. If an abort lands between a retask's stop and its start sample, the records
+  after it carry a task number one below the next start (sequencer document). `tb_dma` does not
+  check directly that flagged sequencer records are never discarded; the top-level DMA model does.
 - The FFT's write-queue credit also counts inverse-pass samples, which never become writes (18
   cycles a full-size job), and the credit path, combinational from three counters into the source's
   issue enable, has not been timed.
@@ -305,9 +321,7 @@ Known weaknesses:
   renamed variable). Each was run once from a temporary table and killed, but they are not in the
   table, whose rows are never rewritten.
 - Verilator starts a register that directly drives a submodule's output port at zero whatever the
-  seed (195 such variables in `tb_cascade_small`), so random initial state does not reach them. The
-  harness's first wait for a falling clock edge races the clock's initial value, so a test can start
-  one cycle later when its testbench gains an initial block.
+  seed (195 such variables in `tb_cascade_small`), so random initial state does not reach them.
 - `tb_loop` is the costliest build (857 CPU seconds with line points from an empty cache on the
   shared machine) because Verilator inlines its test tasks into one coroutine of 196,000 lines, and
   `tb_regs` and `tb_regs_single` pay the same way on a smaller scale. Cutting that needs a restructured
@@ -330,13 +344,15 @@ Known weaknesses:
   `top_abort_slave`).
 - Saturation of an amplitude histogram bin is not tested. A bin needs 2^31 ticks (105 s of signal)
   to saturate, and the bins cannot be written, so no test of a reasonable length reaches it.
-- The longest tests take up to 12 minutes of CPU (`cascade_loss` 689 s, `cascade_track` 631 s,
-  `track_dual_closed_loop` 545 s in the last CI run). The runner stops a test after one
+- The longest tests take up to 14 minutes of CPU (`cascade_loss` 832 s, `cascade_track` 576 s in
+  `make regress`; `retune_kalman_length` about 300 s is the longest of `make test`). The runner stops a test after one
   hour of wall time, which only a hung test reaches on this machine, and every test also ends at its
   own cycle watchdog.
 - The DMA takes one record per source into a landing register and needs up to 56 cycles to free it,
   so a source must space its records. The acquisition engine sends its second record 64 cycles after
-  the first for this reason. Abort acknowledgements wait for the record buffer to drain and can take
+  the first for this reason. The sequencer does not space its records: a record offered while the
+  previous one still waits is dropped and counted in `SeqRecordDrops`, which happened in a first run
+  of `top_abort_new_work` when two channels changed stage 8 cycles apart. Abort acknowledgements wait for the record buffer to drain and can take
   longer than 50 µs under heavy backpressure. The landing registers also keep `chp_dma` over its
   budget, because a source presents a whole record in one cycle (`doc/dma.rst`, Area).
 - The loop engine's reference functions for the Kalman and handoff programs are written together with
