@@ -268,21 +268,14 @@ The checks of every run are:
 Layout results
 ~~~~~~~~~~~~~~
 
-The layouts were run on the RTL at commit 92f1bef, two units at a time with two threads each, on
-a shared machine that other jobs kept loaded with about 20 runnable processes. Under that load
-``chp_timebase`` (9,267 cells) took 14 minutes from synthesis to the clock tree, and the
-global routing step 43 minutes more, nearly all of it in pin access. The detailed router then ran
-pin access again for 35 minutes and its first pass left 5,729 violations. ``chp_snapshot`` spent
-an hour in global placement, whose routability loop found a fifth of the routing tiles overflowed
-around the macros. No unit reached the end of the flow, so ``make pnr`` does not pass yet and
-``syn/layout_report.py`` has no final report to read.
+The layouts below were run on the RTL of this release, two units at a time with two threads each,
+under ``nice`` on a machine that test runs kept loaded with 12 to 24 runnable processes. Only
+``chp_timebase`` has completed the flow so far. The figures of a completed run are read from
+``6_layout_checks.rpt`` by ``syn/layout_report.py``, with the final parasitics, and the router's
+DRC count from ``5_route_drc.rpt``. For a run that did not complete, the table gives the furthest
+step and the slack after global routing, with parasitics estimated from the global routes.
 
-The table gives the furthest step of each run that was started and its figures there. The slack is
-OpenSTA's on the globally routed design, with parasitics estimated from the global routes
-(``estimate_parasitics -global_routing``), through ``syn/layout_checks.tcl``. Cells are the
-standard cells after clock tree and hold repair, fill left out.
-
-.. list-table:: Layout of the units (``make pnr_unit``), furthest step reached
+.. list-table:: Layout of the units (``make pnr_unit``)
    :header-rows: 1
 
    * - Unit
@@ -293,16 +286,20 @@ standard cells after clock tree and hold repair, fill left out.
      - Hold slow (ns)
      - Setup fast (ns)
      - Hold fast (ns)
-     - Step reached
+     - DRC
+     - Unrouted
+     - Result
    * - ``chp_timebase``
      - Full
-     - 9,267
+     - 9,270
      - 0
-     - +0.486
-     - +0.210
-     - +1.491
-     - +0.206
-     - Detailed routing
+     - +0.642
+     - +0.339
+     - +1.588
+     - +0.194
+     - 0
+     - 0
+     - Passes, 1 h 59 min from synthesis to the final report
    * - ``chp_snapshot``
      - Full
      - 10,643
@@ -311,15 +308,20 @@ standard cells after clock tree and hold repair, fill left out.
      - +0.230
      - +1.203
      - +0.200
-     - Detailed routing
+     -
+     -
+     - Detailed routing left 0 violations; the run had not reached the final report when this
+       release was cut
 
-The other units (``chp_fe``, ``chp_seq``, ``chp_regs``, ``chp_dma``, ``chp_fec``, ``chp_loop``,
-``chp_corr`` at one slice, ``chp_idu`` at four channels and ``chp_acq`` at 4,096 points) were not
-started, because the two runs above held both places until the end of the working day.
+``chp_fe`` was started after ``chp_timebase`` and had not finished, and the other units
+(``chp_fec``, ``chp_seq``, ``chp_regs``, ``chp_dma``, ``chp_loop``, ``chp_corr``, ``chp_idu`` and
+``chp_acq``) were not started in this release, so ``make pnr`` does not pass yet. The detailed
+router of ``chp_timebase`` went from 5,729 violations in its first pass to none, and the second
+routing after timing repair ended with none as well.
 
-Both units meet setup and hold at both corners after global routing, but with little margin at the
-slow corner. Their worst setup paths run from an input port, and the margin is taken by the port
-budgets rather than by logic:
+Both units meet setup and hold at both corners, but with little margin at the slow corner. Their
+worst setup paths run from an input port, and the margin is taken by the port budgets rather than
+by logic:
 
 - In ``chp_timebase`` the path runs from ``samples.tick`` through 1.7 ns of logic to the output
   ``time_bus.epoch``, which must fit between the input and the output delay (2.1 ns).

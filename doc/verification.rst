@@ -1489,6 +1489,11 @@ The mutant run costs about 2,006 CPU seconds less the 720 s that row 45 no longe
 25, 26, 45 and 50 were run with the new handling. All were killed but row 25, which survived as before
 under its waiver.
 
+The next ``.ci/run`` on a clean clone measured these costs whole: 31 builds 4,213 CPU seconds from an
+empty cache, 198 tests 4,438, and the 42 mutant rows 960 after the builds (39 killed, 2 waived, row 49
+listed), with 9,852 CPU seconds and 43 min 26 s of wall time for the whole run on the shared 8-core
+machine.
+
 A mutant's test stops at the first line that reports an error: a testbench ``ERROR`` line, which also
 adds to the error count that fails the test at its end, a ``TEST FAILED`` line, or a Verilator
 ``%Error`` or ``%Fatal``. Every ``ERROR`` line of the testbenches was checked to come with an error
@@ -1572,10 +1577,10 @@ table and the file name the same points.
 Results
 ~~~~~~~
 
-The figures below come from one ``make coverage`` after a whole ``make test`` of 207 tests in a
-``.ci/run`` on a clean clone. The 31 tests of ``tb_top_small`` and the 4 of ``tb_cascade_small`` count
-cover points only, and ``loop_kalman_length``, a listed known issue, left no data. Every cover point
-was hit.
+The figures below come from one ``make coverage`` after a whole ``make test`` of 198 tests in a
+``.ci/run`` on a clean clone. Line and branch points come from the 17 testbenches on the list
+``LINE_COVERAGE`` of ``scripts/run_tests.py``, and the other testbenches count cover points only.
+``retune_kalman_length``, a listed known issue, left no data. Every cover point was hit.
 
 .. list-table:: Lines and branches hit (``make coverage``)
    :header-rows: 1
@@ -1587,14 +1592,14 @@ was hit.
      - no points
      - no points
    * - ``acq``
-     - 1256/1297 (96.8 %)
-     - 1439/1489 (96.6 %)
+     - 1254/1297 (96.7 %)
+     - 1433/1489 (96.2 %)
    * - ``common``
      - 65/65 (100.0 %)
      - 84/84 (100.0 %)
    * - ``corr``
      - 707/707 (100.0 %)
-     - 855/860 (99.4 %)
+     - 853/860 (99.2 %)
    * - ``dma``
      - 427/439 (97.3 %)
      - 527/544 (96.9 %)
@@ -1602,29 +1607,29 @@ was hit.
      - 286/290 (98.6 %)
      - 336/345 (97.4 %)
    * - ``fec``
-     - 451/452 (99.8 %)
-     - 556/559 (99.5 %)
+     - 450/452 (99.6 %)
+     - 554/559 (99.1 %)
    * - ``idu``
-     - 1233/1238 (99.6 %)
-     - 1387/1415 (98.0 %)
+     - 1241/1246 (99.6 %)
+     - 1358/1386 (98.0 %)
    * - ``loop``
-     - 1454/1516 (95.9 %)
-     - 1627/1696 (95.9 %)
+     - 1504/1579 (95.3 %)
+     - 1688/1785 (94.6 %)
    * - ``regs``
      - 588/604 (97.4 %)
-     - 744/763 (97.5 %)
+     - 743/763 (97.4 %)
    * - ``seq``
-     - 805/810 (99.4 %)
-     - 930/938 (99.1 %)
+     - 811/823 (98.5 %)
+     - 935/951 (98.3 %)
    * - ``snapshot``
-     - 220/223 (98.7 %)
-     - 262/269 (97.4 %)
+     - 218/223 (97.8 %)
+     - 257/269 (95.5 %)
    * - ``timebase``
      - 231/231 (100.0 %)
-     - 271/271 (100.0 %)
+     - 270/271 (99.6 %)
    * - Total
-     - 7723/7872 (98.1 %)
-     - 9018/9233 (97.7 %)
+     - 7782/7956 (97.8 %)
+     - 9038/9306 (97.1 %)
 
 .. list-table:: Cover points hit (``make coverage``)
    :header-rows: 1
@@ -1632,13 +1637,13 @@ was hit.
    * - Cover point
      - Hits
    * - ``commit_on_nh20_boundary``
-     - 12
+     - 10
    * - ``latch_chip_rollover``
      - 8
    * - ``latch_code_epoch``
      - 8
    * - ``two_channels_one_code``
-     - 4,444
+     - 3,000
    * - ``blanking_during_capture``
      - 13,563
    * - ``abort_with_dump_waiting``
@@ -1646,19 +1651,19 @@ was hit.
    * - ``every_channel_dumps_on_one_sample``
      - 51
    * - ``dump_backpressure``
-     - 126,750
+     - 74,231
    * - ``record_refused_by_dma``
-     - 345
+     - 38
    * - ``memory_write_error``
-     - 9
+     - 7
    * - ``start_refused``
      - 1
    * - ``retask_armed``
-     - 8
+     - 7
    * - ``pair_armed``
-     - 15
+     - 11
    * - ``abort_done_seen``
-     - 74
+     - 75
    * - ``snapshot_refused_seen``
      - 105,678
    * - ``register_write_read_one_address``

@@ -121,8 +121,8 @@ unit testbenches, whose tests are short beside their builds. `tb_corr_dual` and 
 list because their tests cost more at `-O0` than the build saves. Both lists are kept by hand and do
 not follow the costs in `dv/test_seconds.txt`, which change when tests move. When ccache is
 installed, every build goes through it with the cache in `build/ccache`. The builds of `make test`
-come to roughly 4,300 CPU seconds from an empty cache, against the 3,000 aimed at, and the mutant run
-to about 1,300 after them (`doc/verification.rst`, Build and mutant cost). Pass `--exact` to select
+came to 4,213 CPU seconds from an empty cache in the last `.ci/run`, against the 3,000 aimed at, and
+the mutant run to 960 after them (`doc/verification.rst`, Build and mutant cost). Pass `--exact` to select
 tests by their whole name instead of a prefix.
 
 `make mutants` builds each mutant copy with the options of `make test`, so the cache already holds
@@ -137,22 +137,20 @@ model, so no object of `tb_loop` is found in the cache. That row builds at `-O0`
 instead (list `rebuild_rows` in `scripts/mutants.sh`). Every row prints its CPU seconds, and the run
 prints their sum.
 
-The CI run (`make lint elab test coverage formal mutants`) is meant to finish in half an hour, and it
-does not yet. The last `.ci/run` on a clean clone with an empty HOME took 49 minutes of wall time on an
-8-core machine that two layout runs shared, and about 16,000 CPU seconds. On a machine with two such
-cores it would take over two hours, longer than the 120-minute limit of a CI run, so the run fits only
-on a machine with more cores. The two-core figure is an estimate from the CPU seconds; the run was not
-made on two cores.
+The CI run (`make lint elab test coverage formal mutants`) is meant to finish in half an hour and
+to cost no more than 9,000 CPU seconds, so that it also fits 120 minutes on a machine with two cores.
+The last `.ci/run` on a clean clone with an empty HOME and an empty compiler cache passed in 43 min
+26 s of wall time on an 8-core machine that two layout runs and a synthesis run shared, with
+9,852 CPU seconds (157 min 20 s user and 6 min 53 s system, from `time bash .ci/run`). Both targets
+are missed. The run was not made on two cores, and at two jobs it would take at least 82 minutes,
+the CPU time halved.
 
 | Phase | CPU seconds | Measured with |
 | --- | --- | --- |
-| Lint | about 40 | `make lint` |
-| Elaboration | about 91 | `make elab` |
-| 32 testbench builds, with coverage | 5,233, with an empty compiler cache | `make test` |
-| 207 tests, with coverage | 8,412 | `make test` |
-| Coverage merge and report | about 11 for 206 data files | `make coverage` |
-| Five proofs at three jobs | about 250 | `make formal` |
-| 42 mutant rows, after the builds of `make test` | 2,006 (20 minutes at eight rows at a time) | `make mutants` |
+| 31 testbench builds, with coverage, from an empty compiler cache | 4,213 | `make test` |
+| 198 tests, with coverage | 4,438 | `make test` |
+| 42 mutant rows, after the builds of `make test` | 960 | `make mutants` |
+| Lint, elaboration, header check, coverage merge and five proofs | about 240, the rest of the total | `make lint elab coverage formal` |
 
 ## Measured results
 
@@ -193,7 +191,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | Correlator invariants at one slice (`chp_corr`, four channels) | proved | all three proved unbounded (four tasks) | `make formal` |
 | Snapshot memory with one owner at a time, freed by the owner's soft reset (`chp_snapshot`, 20 samples) | proved | proved unbounded; the whole target in 1 min 50 s on a loaded machine | `make formal` |
 | Mutants, one-line faults drawn across the units | every one killed, at most two waived | 42 rows: 39 killed, 2 waived as equivalent (rows 25 and 43) and 1 equivalent beyond the two waivers, listed as a known issue (row 49), in a full run on a clean clone of this tree | `make mutants` |
-| RTL line and branch points hit, over `rtl/` (every test but the 35 of `tb_top_small` and `tb_cascade_small`, which count cover points only) | 90 % in every unit and in total | 98.1 % of lines and 97.7 % of branches in total, every unit at 95.9 % or more (`loop` lowest) | `make coverage` |
+| RTL line and branch points hit, over `rtl/`, by the 17 testbenches that count line points (`doc/verification.rst`) | 90 % in every unit and in total | 97.8 % of lines and 97.1 % of branches in total, every unit at 94.6 % or more (`loop` branches lowest) | `make coverage` |
 | Cover points of the test plan (`doc/verification.rst`) hit | every one of 18 | 18 of 18 | `make coverage` |
 | Standard cells of the FFT alone (`chp_acq_fft`), 32,768 points | 25,000 (its share of 60,000 for `chp_acq`) | 62,831, with the delay lines of 32 samples and longer in SRAM macros | `make fft_area` |
 | Yosys time of the full-size synthesis (`chp_l5_top`, 12 slices) | 1 h | 52 min 22 s at the start of this release; 1 h 18 min 58 s on the final correlator, with 2,268 CPU seconds on four cores that a test run shared | `make synth` |
@@ -206,6 +204,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | Standard cells of one correlator slice | about 20,000 | 36,307 | `make synth_unit UNIT=chp_corr_slice` |
 | Standard cells of `chp_regs` at full size | 15,000 | 24,878 | `make synth_unit UNIT=chp_regs` |
 | Standard cells of `chp_seq` at full size | 15,000 | 15,511 (14,642 before the records after an abort) | `make synth_unit UNIT=chp_seq` |
+| Layout of `chp_timebase` at full size: routed, router DRC, setup and hold at the slow and fast corners | all nets routed, no violation, no negative slack | 9,270 cells, 0 unrouted, 0 violations, setup +0.642 ns slow and +1.588 ns fast, hold +0.339 ns slow and +0.194 ns fast | `make pnr_unit UNIT=chp_timebase` |
 
 The C/N0 estimate reads the pilot alone. For a satellite whose data and pilot carry equal power, as in
 the front-end model, it therefore reads 3.01 dB below the satellite's total C/N0, and the front end
@@ -218,7 +217,7 @@ pilot after these losses, from a Monte Carlo run of its integer steps. A 50 dB-H
 model therefore reads about 46.5 dB-Hz, and the design's readings agree with the tracking document's
 formula within the tolerance above.
 
-Not measured in this release: a completed layout (`make pnr`, see Known issues).
+Not measured in this release: a completed layout of the other units (`make pnr`, see Known issues).
 
 ## Known issues
 
@@ -241,17 +240,20 @@ It also holds one mutant row, which is reported by `make mutants` without failin
 
 Targets missed:
 
-- Layout. `make pnr` lays out every unit of `chp_core` as its own top (`doc/physical.rst`), but no
-  unit has completed the flow. The time base and the snapshot memory reached detailed routing on a
-  machine shared with the test runs, and the other nine units have not been started, so the layout
-  checks of the requirements are unmet. The IDU has about 105,000 cells even at four channels and
-  must be laid out by submodule.
+- Layout. `make pnr` lays out every unit of `chp_core` as its own top (`doc/physical.rst`). Only
+  the time base has completed the flow, and it passes every check (9,270 cells, worst setup
+  +0.642 ns slow, worst hold +0.194 ns fast, no router violation, no unrouted net). The snapshot
+  memory finished detailed routing with no violation but had not reached the final report, the
+  front end was started, and the other eight units have not been started, so the layout checks of
+  the requirements are unmet. The IDU has about 105,000 cells even at four channels and must be
+  laid out by submodule.
 - The top-level test on the synthesized netlist (`make netlist`, `top_regs_reset` in Verilator) has
   no result: the Verilator build of the flattened one-slice netlist was stopped at 6.4 GB. The reset
   check of the same netlist in Icarus passes.
-- The CI run costs about 16,000 CPU seconds, over the 9,000 that would let it fit 120 minutes on a
-  machine with two cores, and took 49 minutes of wall time on eight cores against the half hour
-  aimed at, after two rounds of cutting build and mutant costs (see the test section).
+- The CI run costs 9,852 CPU seconds against 9,000 and took 43 minutes of wall time on eight
+  shared cores against 30, after the split into `make test` and `make regress` and cheaper builds
+  and mutant runs (see the test section). It was not run on two cores. The builds are nearly half of
+  it, and `tb_loop` alone takes 840 CPU seconds.
 - Area is over the plan's budgets in five units after two or more attempts each. The last
   full-size `make synth` of the single build gave 1,107,576 standard cells, with the correlator at
   664,882 against 260,000, `chp_acq` at 188,609 against 60,000, the IDU at 103,067 against 40,000,
