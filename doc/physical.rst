@@ -269,8 +269,9 @@ Layout results
 ~~~~~~~~~~~~~~
 
 The layouts below were run on the RTL of this release, two units at a time with two threads each,
-under ``nice`` on a machine that test runs kept loaded with 12 to 24 runnable processes. Only
-``chp_timebase`` has completed the flow so far. The figures of a completed run are read from
+under ``nice`` on a machine that test runs kept loaded with 12 to 24 runnable processes.
+``chp_timebase`` passes every check, and ``chp_snapshot`` is routed without a violation but misses
+setup and hold at the slow corner and hold at the fast corner. The figures of a completed run are read from
 ``6_layout_checks.rpt`` by ``syn/layout_report.py``, with the final parasitics, and the router's
 DRC count from ``5_route_drc.rpt``. For a run that did not complete, the table gives the furthest
 step and the slack after global routing, with parasitics estimated from the global routes.
@@ -302,16 +303,15 @@ step and the slack after global routing, with parasitics estimated from the glob
      - Passes, 1 h 59 min from synthesis to the final report
    * - ``chp_snapshot``
      - Full
-     - 10,643
+     - 10,759
      - 7
-     - +0.055
-     - +0.230
-     - +1.203
-     - +0.200
-     -
-     -
-     - Detailed routing left 0 violations; the run had not reached the final report when this
-       release was cut
+     - −1.032
+     - −0.393
+     - +1.364
+     - −0.137
+     - 0
+     - 0
+     - Fails on setup and hold, 3 h 5 min from synthesis to the final report
 
 ``chp_fe`` was started after ``chp_timebase`` and had not finished, and the other units
 (``chp_fec``, ``chp_seq``, ``chp_regs``, ``chp_dma``, ``chp_loop``, ``chp_corr``, ``chp_idu`` and
@@ -319,9 +319,13 @@ step and the slack after global routing, with parasitics estimated from the glob
 router of ``chp_timebase`` went from 5,729 violations in its first pass to none, and the second
 routing after timing repair ended with none as well.
 
-Both units meet setup and hold at both corners, but with little margin at the slow corner. Their
-worst setup paths run from an input port, and the margin is taken by the port budgets rather than
-by logic:
+In ``chp_snapshot`` the final worst setup path runs from the input port ``csr.write_strobe[1]``
+through hold delay cells to ``blanked_count[3]`` (−1.032 ns at the slow corner), so its margin is
+taken by the port budget and the hold repair rather than by logic. The worst hold path runs from the
+register ``write_data[35]`` into an SRAM macro, whose hold time at the slow corner is 1.01 ns while
+its clock arrives 1.5 ns after the clock port (−0.393 ns). Fixing
+these needs port delays and macro clocking that account for the clock tree's insertion delay, which
+was not done in this release. After global routing the two units looked as follows:
 
 - In ``chp_timebase`` the path runs from ``samples.tick`` through 1.7 ns of logic to the output
   ``time_bus.epoch``, which must fit between the input and the output delay (2.1 ns).
@@ -332,7 +336,7 @@ by logic:
 
 Seven RAM tiles of 2,048 × 64 bits set the snapshot's die. The macro placer could align only 8 to
 11 of the 350 pins of each macro to the routing tracks (``MPL-0002``), which the detailed router
-has to resolve. Whether that leaves violations at the macro pins is not known yet.
+has to resolve. Its final pass left no violation.
 
 Netlist simulation
 ------------------

@@ -243,9 +243,11 @@ Targets missed:
 - Layout. `make pnr` lays out every unit of `chp_core` as its own top (`doc/physical.rst`). Only
   the time base has completed the flow, and it passes every check (9,270 cells, worst setup
   +0.642 ns slow, worst hold +0.194 ns fast, no router violation, no unrouted net). The snapshot
-  memory finished detailed routing with no violation but had not reached the final report, the
-  front end was started, and the other eight units have not been started, so the layout checks of
-  the requirements are unmet. The IDU has about 105,000 cells even at four channels and must be
+  memory, on its second attempt, is routed with no violation and no unrouted net but misses setup by
+  1.032 ns and hold by 0.393 ns at the slow corner and hold by 0.137 ns at the fast corner, on paths
+  from input ports through hold delay cells and into its SRAM macros (`doc/physical.rst`). The front
+  end was started, and the other eight units have not been started, so the layout checks of the
+  requirements are unmet. The IDU has about 105,000 cells even at four channels and must be
   laid out by submodule.
 - The top-level test on the synthesized netlist (`make netlist`, `top_regs_reset` in Verilator) has
   no result: the Verilator build of the flattened one-slice netlist was stopped at 6.4 GB. The reset
