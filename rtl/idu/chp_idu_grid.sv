@@ -88,8 +88,9 @@ module chp_idu_grid
 
       phase = (slot.nh_phase >= 5'd20) ? slot.nh_phase - 5'd20 : slot.nh_phase;
       phase_q  <= phase;
-      length_q <= combine == 2'(CombinePilot) ? pilot_length(pilot_ms) : data_length(data_ms);
-      case (pilot_length(
+      length_q <= combine == 2'(CombinePilot) ? pilot_interval_ms(pilot_ms)
+                                              : data_interval_ms(data_ms);
+      case (pilot_interval_ms(
           pilot_ms
       ))
         7'd40:   target_periods_q <= 3'd2;

@@ -249,27 +249,6 @@ package chp_idu_pkg;
     return 5'(combined);
   endfunction
 
-  function automatic logic [6:0] data_length(logic [DataMsWidth-1:0] ms);
-    if (ms >= 5'd20) return 7'd20;
-    if (ms >= 5'd10) return 7'd10;
-    if (ms >= 5'd5) return 7'd5;
-    if (ms >= 5'd2) return 7'd2;
-    return 7'd1;
-  endfunction
-
-  function automatic logic [6:0] pilot_length(logic [PilotMsWidth-1:0] ms);
-    if (ms >= 7'd100) return 7'd100;
-    if (ms >= 7'd80) return 7'd80;
-    if (ms >= 7'd60) return 7'd60;
-    if (ms >= 7'd40) return 7'd40;
-    if (ms >= 7'd20) return 7'd20;
-    if (ms >= 7'd10) return 7'd10;
-    if (ms >= 7'd5) return 7'd5;
-    if (ms >= 7'd4) return 7'd4;
-    if (ms >= 7'd2) return 7'd2;
-    return 7'd1;
-  endfunction
-
   function automatic combined_t add_pilot(combined_t sum, logic clear, logic enable, wiped_t value);
     combined_t base;
     base = clear ? '0 : sum;

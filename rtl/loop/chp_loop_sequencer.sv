@@ -206,23 +206,7 @@ module chp_loop_sequencer
     data_ms  = data_override != '0 ? data_override : data_field;
     pilot_ms = pilot_override != '0 ? pilot_override : pilot_field;
     combine  = combine_override != '0 ? combine_override : combine_field;
-    if (combine == 2'(CombinePilot)) begin
-      if (pilot_ms >= 7'd100) return 7'd100;
-      if (pilot_ms >= 7'd80) return 7'd80;
-      if (pilot_ms >= 7'd60) return 7'd60;
-      if (pilot_ms >= 7'd40) return 7'd40;
-      if (pilot_ms >= 7'd20) return 7'd20;
-      if (pilot_ms >= 7'd10) return 7'd10;
-      if (pilot_ms >= 7'd5) return 7'd5;
-      if (pilot_ms >= 7'd4) return 7'd4;
-      if (pilot_ms >= 7'd2) return 7'd2;
-      return 7'd1;
-    end
-    if (data_ms >= 5'd20) return 7'd20;
-    if (data_ms >= 5'd10) return 7'd10;
-    if (data_ms >= 5'd5) return 7'd5;
-    if (data_ms >= 5'd2) return 7'd2;
-    return 7'd1;
+    return combine == 2'(CombinePilot) ? pilot_interval_ms(pilot_ms) : data_interval_ms(data_ms);
   endfunction
 
   // Binary32 of a supported interval length

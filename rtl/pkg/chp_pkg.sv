@@ -484,4 +484,26 @@ package chp_pkg;
     endcase
   endfunction
 
+  // Supported interval lengths in ms, rounded down from a data or a pilot length field
+  function automatic logic [6:0] data_interval_ms(logic [DataMsWidth-1:0] ms);
+    if (ms >= 5'd20) return 7'd20;
+    if (ms >= 5'd10) return 7'd10;
+    if (ms >= 5'd5) return 7'd5;
+    if (ms >= 5'd2) return 7'd2;
+    return 7'd1;
+  endfunction
+
+  function automatic logic [6:0] pilot_interval_ms(logic [PilotMsWidth-1:0] ms);
+    if (ms >= 7'd100) return 7'd100;
+    if (ms >= 7'd80) return 7'd80;
+    if (ms >= 7'd60) return 7'd60;
+    if (ms >= 7'd40) return 7'd40;
+    if (ms >= 7'd20) return 7'd20;
+    if (ms >= 7'd10) return 7'd10;
+    if (ms >= 7'd5) return 7'd5;
+    if (ms >= 7'd4) return 7'd4;
+    if (ms >= 7'd2) return 7'd2;
+    return 7'd1;
+  endfunction
+
 endpackage
