@@ -175,6 +175,20 @@ module tb_top_seq
           "%s: page word 56 reads 0x%08h, expected 0x%08h", what, word, expected));
   endtask
 
+  // Name a result for the channel and expect one handoff request for it
+  task automatic send_named_result(output acq_result_t result);
+    chp_report::info("seq", "inject a named result for channel 2");
+    result = '0;
+    result.named_channel = 1'b1;
+    result.channel = channel_t'(Channel);
+    result.snapshot_time = dut.core.time_bus.sample_index;
+    result.peak_power = 32'd50_000;
+    result.floor_power = 32'd100;
+    inject_result(result);
+    env.cycles(100);
+    check(handoff_seen.size() == 1, "no handoff request after the named result");
+  endtask
+
   task automatic run_handoff();
     chp_channel_setup setup;
     acq_result_t result;
@@ -196,16 +210,7 @@ module tb_top_seq
     env.host.write_ok(WindowSeq + 16'(SeqControl), 32'd1 << SeqAutoHandoffBit);
 
     // Named result, handoff and start
-    chp_report::info("seq", "inject a named result for channel 2");
-    result = '0;
-    result.named_channel = 1'b1;
-    result.channel = channel_t'(Channel);
-    result.snapshot_time = dut.core.time_bus.sample_index;
-    result.peak_power = 32'd50_000;
-    result.floor_power = 32'd100;
-    inject_result(result);
-    env.cycles(100);
-    check(handoff_seen.size() == 1, "no handoff request after the named result");
+    send_named_result(result);
     if (handoff_seen.size() != 0) begin
       check(handoff_seen[0].result == result, "handoff request does not carry the result");
       answer_handoff(handoff_seen[0]);
@@ -305,16 +310,7 @@ module tb_top_seq
     env.host.write_ok(WindowSeq + 16'(SeqControl), 32'd1 << SeqAutoHandoffBit);
 
     // Named result, answered with a start just before a tick about 2 ms ahead
-    chp_report::info("seq", "inject a named result for channel 2");
-    result = '0;
-    result.named_channel = 1'b1;
-    result.channel = channel_t'(Channel);
-    result.snapshot_time = dut.core.time_bus.sample_index;
-    result.peak_power = 32'd50_000;
-    result.floor_power = 32'd100;
-    inject_result(result);
-    env.cycles(100);
-    check(handoff_seen.size() == 1, "no handoff request after the named result");
+    send_named_result(result);
     if (handoff_seen.size() != 1) return;
     first_start = dut.core.time_bus.sample_index;
     first_start = first_start - first_start % SamplesPerMs + 3 * SamplesPerMs - StartOffset;
