@@ -107,6 +107,7 @@ synth_unit:
 	rm -f $(UNIT_LOG)
 	$(UNIT_FLOW) synth
 	$(UNIT_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/synth_report.tcl RUN_LOG_NAME_STEM=synth_report
+	@grep "^synth unit module: " $(UNIT_LOG) || { echo "synth_unit: no split by module in $(UNIT_LOG)"; exit 1; }
 	@grep "^synth unit: " $(UNIT_LOG) || { echo "synth_unit: no result line in $(UNIT_LOG)"; exit 1; }
 
 # Layout of every unit of chp_core as its own top, outside CI. Units near or under 60,000 cells

@@ -129,8 +129,121 @@ foreach entry [lrange [lsort -integer -decreasing -index 0 $fanouts] 0 9] {
   puts [format "%8d  %s" {*}$entry]
 }
 
+# Read the module of every instance from the netlist, which keeps the hierarchy that the
+# database loses. Names are compared without the escapes of either reader.
+proc read_hierarchy { netlist } {
+  set channel [open $netlist r]
+  set children [dict create]
+  set module ""
+  while { [gets $channel line] >= 0 } {
+    if { [string index $line 2] eq " " } {
+      continue
+    }
+    if { [regexp {^module\s+\\?([^\s(]+)} $line -> name] } {
+      set module $name
+      dict set children $module {}
+    } elseif { [string match "endmodule*" $line] } {
+      set module ""
+    } elseif { $module ne "" && [regexp {^  \\?(\S+)\s+\\?(\S+)\s+\($} $line -> type instance] } {
+      dict lappend children $module [list [string map {\\ ""} $instance] $type]
+    }
+  }
+  close $channel
+  if { [dict size $children] == 0 } {
+    error "synth report: no module in $netlist"
+  }
+  return $children
+}
+
+# Split the unit by module, one line per instance of the hierarchy, largest first within each level
+proc report_modules { unit } {
+  global block
+  set netlist [file join $::env(RESULTS_DIR) 1_2_yosys.v]
+  set children [read_hierarchy $netlist]
+  if { ![dict exists $children $::env(DESIGN_NAME)] } {
+    error "synth report: $netlist has no module $::env(DESIGN_NAME)"
+  }
+
+  # Name each instance path after its module, the frontend's suffix dropped
+  set module_of [dict create "" $unit]
+  set below [dict create]
+  set pending [list [list "" $::env(DESIGN_NAME)]]
+  while { [llength $pending] > 0 } {
+    lassign [lindex $pending end] path module
+    set pending [lrange $pending 0 end-1]
+    dict set below $path {}
+    foreach child [dict get $children $module] {
+      lassign $child instance type
+      if { ![dict exists $children $type] } {
+        continue
+      }
+      set child_path [string trimleft "$path/$instance" "/"]
+      dict set module_of $child_path [lindex [split $type "$"] 0]
+      dict lappend below $path $child_path
+      lappend pending [list $child_path $type]
+    }
+  }
+
+  # Count every cell in its own instance and in each instance above it
+  set keys [dict keys $module_of]
+  foreach key $keys {
+    foreach field {cells own flops macros} {
+      set count($field,$key) 0
+    }
+  }
+  foreach inst [$block getInsts] {
+    set levels [split [string map {\\ ""} [$inst getName]] "/"]
+    set parent [join [lrange $levels 0 end-1] "/"]
+    if { ![dict exists $module_of $parent] } {
+      error "synth report: [$inst getName] lies in no instance of $netlist"
+    }
+    set master [$inst getMaster]
+    set macro [expr { [$master getType] eq "BLOCK" }]
+    set flop [expr { !$macro && [$master isSequential] }]
+    if { !$macro } {
+      incr count(own,$parent)
+    }
+    set ancestor $parent
+    while { 1 } {
+      incr count(cells,$ancestor) [expr { !$macro }]
+      incr count(flops,$ancestor) $flop
+      incr count(macros,$ancestor) $macro
+      if { $ancestor eq "" } {
+        break
+      }
+      set ancestor [join [lrange [split $ancestor "/"] 0 end-1] "/"]
+    }
+  }
+
+  # Print the tree depth first, standard cells with and without the instances below. The macro
+  # tiles of a RAM wrapper are counted in the wrapper and not listed.
+  puts "\nsynth report: $unit by module, standard cells of each instance with and without those below it"
+  set row "synth unit module: %-48s %-24s %8s %8s %8s %6s"
+  puts [format $row instance module cells own flops macros]
+  set pending [list ""]
+  while { [llength $pending] > 0 } {
+    set path [lindex $pending end]
+    set pending [lrange $pending 0 end-1]
+    set name [expr { $path eq "" ? "($unit)" : $path }]
+    set module [dict get $module_of $path]
+    puts [format $row $name $module $count(cells,$path) $count(own,$path) \
+      $count(flops,$path) $count(macros,$path)]
+    if { $module in {chp_ram_1p chp_ram_2p} } {
+      continue
+    }
+    set order {}
+    foreach child [dict get $below $path] {
+      lappend order [list $count(cells,$child) $child]
+    }
+    foreach entry [lsort -integer -increasing -index 0 $order] {
+      lappend pending [lindex $entry 1]
+    }
+  }
+}
+
 if { $unit_run } {
   set unit $::env(UNIT)
+  report_modules $unit
   set standard [expr { $cells($unit) - $macros($unit) }]
   set limit [budget_of $unit]
   if { $limit eq "" } {
