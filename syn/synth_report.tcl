@@ -165,7 +165,7 @@ proc report_modules { unit } {
   }
 
   # Name each instance path after its module, the frontend's suffix dropped
-  set module_of [dict create "" $unit]
+  set module_of [dict create "" [lindex [split $unit "."] 0]]
   set below [dict create]
   set pending [list [list "" $::env(DESIGN_NAME)]]
   while { [llength $pending] > 0 } {
@@ -216,7 +216,7 @@ proc report_modules { unit } {
   }
 
   # Print the tree depth first, standard cells with and without the instances below. The macro
-  # tiles of a RAM wrapper are counted in the wrapper and not listed.
+  # tiles of a RAM wrapper are counted as the wrapper's own cells and not listed.
   puts "\nsynth report: $unit by module, standard cells of each instance with and without those below it"
   set row "synth unit module: %-48s %-24s %8s %8s %8s %6s"
   puts [format $row instance module cells own flops macros]
@@ -226,9 +226,11 @@ proc report_modules { unit } {
     set pending [lrange $pending 0 end-1]
     set name [expr { $path eq "" ? "($unit)" : $path }]
     set module [dict get $module_of $path]
-    puts [format $row $name $module $count(cells,$path) $count(own,$path) \
-      $count(flops,$path) $count(macros,$path)]
-    if { $module in {chp_ram_1p chp_ram_2p} } {
+    set wrapper [expr { $module in {chp_ram_1p chp_ram_2p} }]
+    set own [expr { $wrapper ? $count(cells,$path) : $count(own,$path) }]
+    puts [format $row $name $module $count(cells,$path) $own $count(flops,$path) \
+      $count(macros,$path)]
+    if { $wrapper } {
       continue
     }
     set order {}
