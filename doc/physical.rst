@@ -17,7 +17,7 @@ None of these targets runs in CI.
        paths at the slow corner. ``SYNTH_TOP=chp_l5_dual_top`` takes the dual-antenna build instead.
    * - ``make synth_unit UNIT=chp_idu``
      - Synthesizes one unit module alone, with the parameters it has in the full-size build, and
-       prints its cells, flops and macros beside its budget
+       prints its cells, flops and macros beside its budget and split by module
    * - ``make pnr``
      - Lays out every unit of ``chp_core`` as its own top, through floorplan, placement, clock
        tree, routing and fill, then checks slack, router DRC and unrouted nets of all of them with
@@ -128,7 +128,13 @@ boundary as well, so a unit's figures come close to its share of the full run.
 
 ``UNIT`` names a module, not an instance, for example ``chp_idu``, ``chp_dma`` or
 ``chp_corr_slice``. The target fails if the module does not exist in the build or if it has more
-than one distinct body there. It ends with one line:
+than one distinct body there. For a module with several bodies you name one of them as
+``module.instance``, where the instance is the last part of the instance path. For example
+``UNIT=chp_idu_multiply.shared_multiply`` takes the IDU's shared multiplier and leaves the other
+two bodies of ``chp_idu_multiply`` (in the lock detectors and the NH20 search). This works because
+the frontend names each body after the path of its first instance. A body that was merged into an
+identical one has lost its own path, so the target then fails with ``no module``. The target ends
+with one line:
 
 .. code-block:: none
 
@@ -141,9 +147,24 @@ cells of every instance directly below the unit, and ``make synth`` lists them f
 target reports no timing, which the layout of the unit checks instead (see Layout). A unit of a few
 thousand cells takes about a minute, and the elaboration of the whole build takes part of that.
 
+Before the result line, the target splits the unit by module. The database that the report reads
+is flat, so the script reads the module of every instance from the synthesized netlist
+(``1_2_yosys.v``), and prints one line for every instance of the unit's hierarchy, depth first and
+largest first within a level. The unit itself is the first line. For example:
+
+.. code-block:: none
+
+   synth unit module: discriminate/cordic          chp_idu_cordic     13865    13865     1264      0
+
+The columns are the instance path below the unit, the module, the standard cells of the instance
+with those below it, its own standard cells without them, its flops and its macros. The own cells
+of all lines add up to the unit's standard cells. A RAM wrapper is one line, with the macro tiles
+below it counted in it.
+
 The target stops with an error when ``yosys`` or ``openroad`` is missing, when ``FLOW_HOME`` holds
-no flow, when a step of the flow fails, when ``syn/budgets.txt`` has a line it cannot read, or when
-the report has no result line.
+no flow, when a step of the flow fails, when ``syn/budgets.txt`` has a line it cannot read, when
+the netlist cannot be read or names no instance for a cell of the database, or when the report has
+no split by module or no result line.
 
 Timing constraints
 ------------------
@@ -229,12 +250,11 @@ The others are laid out at a reduced size that keeps their datapath and pipeline
      - ``chp_l5_top``, 1 slice
      - The slices are copies of one module, so one slice keeps every slice path, the collector and
        the latch stream
-   * - ``chp_idu``
-     - Four channels
-     - ``chp_l5_top``, 1 slice
-     - The shared datapath (wipe-off, shared multiplier, CORDIC, lock detectors) is the same at
-       any channel count. Note that the IDU still has about 105,000 cells at this size (see
-       One-slice build)
+   * - The IDU's submodules (see The IDU by submodule)
+     - Full size
+     - ``chp_l5_top``, 12 slices
+     - The IDU has about 105,000 cells at any channel count, because its shared datapath does
+       not shrink with the channels (see One-slice build). Each submodule is under 60,000 cells
    * - ``chp_acq``
      - 4,096-point FFT, code length 2,046
      - ``chp_core``, 1 slice
@@ -246,13 +266,90 @@ single build's file list with ``FftLog2`` and ``CodeLength`` set (``DESIGN_NAME=
 ``FFT_LOG2`` and ``CODE_LENGTH`` in ``syn/config.mk``). The code length is chosen so that two
 samples per chip fit into one FFT block, as 10,230 chips do at 32,768 points.
 
+The IDU by submodule
+~~~~~~~~~~~~~~~~~~~~
+
+``make pnr`` lays out the eleven submodules of ``chp_idu`` below, each as its own top at full
+size, in place of the IDU. A submodule is named like a unit, and the flow keeps it as
+``make synth_unit`` does. The shared multiplier is one of three bodies of ``chp_idu_multiply``,
+so it is named with its instance (see One unit). The cells are those of
+``make synth_unit UNIT=chp_idu`` (see The IDU and the acquisition engine by module).
+
+.. list-table:: IDU submodules laid out by ``make pnr``
+   :header-rows: 1
+
+   * - ``UNIT``
+     - Instance in ``chp_idu``
+     - Standard cells
+     - Macros
+   * - ``chp_idu_grid``
+     - ``grid_decide``
+     - 1,003
+     - 0
+   * - ``chp_idu_records``
+     - ``records``
+     - 1,158
+     - 0
+   * - ``chp_idu_config``
+     - ``config_slots``
+     - 2,038
+     - 4
+   * - ``chp_idu_abort``
+     - ``abort_drain``
+     - 2,990
+     - 0
+   * - ``chp_idu_wipe``
+     - ``wipe_off``
+     - 5,700
+     - 0
+   * - ``chp_idu_registers``
+     - ``registers``
+     - 6,401
+     - 0
+   * - ``chp_idu_nh20``
+     - ``nh20_search``
+     - 6,540
+     - 5
+   * - ``chp_idu_outputs``
+     - ``outputs``
+     - 7,435
+     - 0
+   * - ``chp_idu_multiply.shared_multiply``
+     - ``shared_multiply``
+     - 7,643
+     - 0
+   * - ``chp_idu_sums``
+     - ``sums``
+     - 16,544
+     - 0
+   * - ``chp_idu_discriminate``
+     - ``discriminate``
+     - 42,743
+     - 3
+
+To lay out one of them, or to pick up a run that stopped, name it as the unit, for example:
+
+.. code-block:: sh
+
+   make pnr_unit UNIT=chp_idu_sums
+   make pnr_unit UNIT=chp_idu_multiply.shared_multiply
+
+Two parts of the IDU are not laid out by any of these runs. They are the IDU's own logic (5,643
+cells, the dump register, the integration window and the glue between the submodules) and the
+state RAM (``state_ram``, 34 cells and 11 macros), whose module ``chp_ram_1p`` has many bodies.
+A path that runs from one submodule into another is not timed as a whole. Each side is checked
+only against the port delays, which give it 7.1 ns of the period, so such a path can pass both runs
+and still miss setup in the IDU, or fail a run although it would meet timing in the IDU. ``make pnr_unit UNIT=chp_idu`` still lays out the whole IDU with four channels
+(``chp_l5_top``, 1 slice), which ``make pnr`` no longer runs.
+
 Each unit runs in its own flow variant, so runs do not collide:
 
 .. code-block:: none
 
    build/syn/{logs,reports,results}/ihp-sg13g2/<design>/pnr_<unit>/
 
-where ``<design>`` is ``chp_l5_top_s12``, ``chp_l5_top_s1`` or ``chp_core_s1_f12``. To run one unit,
+where ``<design>`` is ``chp_l5_top_s12``, ``chp_l5_top_s1`` or ``chp_core_s1_f12`` and
+``<unit>`` is the unit as named, for example ``pnr_chp_idu_multiply.shared_multiply``. To run one unit,
 or to pick up a run that stopped, use ``make pnr_unit UNIT=chp_fe``. The flow only redoes the steps
 whose inputs changed. ``make pnr`` runs the units one after the other, smallest first, then calls
 ``syn/layout_report.py``, which prints one line per unit and fails if a run is missing, a report

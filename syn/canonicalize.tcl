@@ -15,14 +15,18 @@ proc merge_identical_modules { work_file } {
   }
 }
 
-# Keep one unit and make it the top
+# Keep one unit and make it the top. A unit named as module.instance keeps the body that the
+# frontend named after that instance, which picks one of several bodies of a module.
 proc select_unit { unit } {
-  set matches [lsearch -all -inline [tee -q -s result.string select -list-mod *] "${unit}\$*"]
+  lassign [split $unit "."] name instance
+  set pattern [expr { $instance eq "" ? "${name}\$*" : "${name}\$*.${instance}" }]
+  set matches [lsearch -all -inline [tee -q -s result.string select -list-mod *] $pattern]
   if { [llength $matches] == 0 } {
     error "canonicalize: no module of $unit in $::env(DESIGN_NAME)"
   }
   if { [llength $matches] > 1 } {
-    error "canonicalize: $unit has [llength $matches] different bodies: $matches"
+    error "canonicalize: $unit has [llength $matches] different bodies, so name one as\
+      module.instance: $matches"
   }
   set module [lindex $matches 0]
   puts "canonicalize: synthesizing $module alone as $::env(DESIGN_NAME)"
