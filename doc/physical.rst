@@ -1038,6 +1038,120 @@ The FFT takes 71 % of the acquisition engine's standard cells. In the IDU, the d
 (CORDIC, discriminators and lock detectors) takes 40 %. ``state_ram`` and ``config_slots`` are
 the arrays that go to flops at this size.
 
+The IDU and the acquisition engine by module
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth_unit UNIT=chp_idu SYN_CORES=2`` and ``make synth_unit UNIT=chp_acq SYN_CORES=2``
+were run one after the other on the RTL of commit ab32423, beside a layout run, a netlist build
+and test runs, at a load average of 8 to 16 on eight cores. The times are those of the
+whole target, measured with ``time``.
+
+.. list-table:: IDU and acquisition engine alone (``make synth_unit``)
+   :header-rows: 1
+
+   * - Unit
+     - Standard cells
+     - Budget
+     - Flops
+     - Macros
+     - Wall time
+     - CPU seconds
+   * - ``chp_idu``
+     - 105,872
+     - 40,000
+     - 13,191
+     - 23
+     - 7 min 41 s
+     - 445
+   * - ``chp_acq``
+     - 173,175
+     - 60,000
+     - 15,952
+     - 50
+     - 9 min 20 s
+     - 439
+
+The IDU table gives every line of the report's split by module.
+Cells are the standard cells of the instance and those below it, and own cells leave out the
+instances listed below it.
+
+.. table:: ``chp_idu`` by module (``make synth_unit UNIT=chp_idu``)
+
+   ======================================  ========================  ==========  ==========  ========  =======
+   Instance                                Module                    Cells       Own cells   Flops     Macros
+   ======================================  ========================  ==========  ==========  ========  =======
+   Whole unit                              ``chp_idu``               105,872     5,643       13,191    23
+   ``discriminate``                        ``chp_idu_discriminate``  42,743      9,548       4,418     3
+   ``discriminate/cordic``                 ``chp_idu_cordic``        13,865      13,865      1,264     0
+   ``discriminate/lock``                   ``chp_idu_lock``          9,034       6,154       274       0
+   ``discriminate/lock/scale_multiply``    ``chp_idu_multiply``      2,880       2,880       87        0
+   ``discriminate/operands``               ``chp_idu_operands``      8,195       8,195       638       0
+   ``discriminate/normalize``              ``chp_idu_normalize``     2,094       2,094       211       0
+   ``discriminate/track_ram``              ``chp_ram_2p``            7           7           0         3
+   ``sums``                                ``chp_idu_sums``          16,544      16,544      703       0
+   ``shared_multiply``                     ``chp_idu_multiply``      7,643       7,643       146       0
+   ``outputs``                             ``chp_idu_outputs``       7,435       179         2,968     0
+   ``outputs/packet_queue``                ``chp_idu_queue``         5,083       5,083       2,099     0
+   ``outputs/symbol_queue``                ``chp_idu_queue``         1,373       1,373       524       0
+   ``outputs/event_queue``                 ``chp_idu_queue``         800         800         294       0
+   ``nh20_search``                         ``chp_idu_nh20``          6,540       4,099       423       5
+   ``nh20_search/bar_multiply``            ``chp_idu_multiply``      2,430       2,430       97        0
+   ``nh20_search/sums``                    ``chp_ram_2p``            11          11          0         5
+   ``registers``                           ``chp_idu_registers``     6,401       6,401       1,147     0
+   ``wipe_off``                            ``chp_idu_wipe``          5,700       5,700       407       0
+   ``abort_drain``                         ``chp_idu_abort``         2,990       2,990       549       0
+   ``config_slots``                        ``chp_idu_config``        2,038       2,029       360       4
+   ``config_slots/slots``                  ``chp_ram_2p``            9           9           0         4
+   ``records``                             ``chp_idu_records``       1,158       1,158       529       0
+   ``grid_decide``                         ``chp_idu_grid``          1,003       1,003       62        0
+   ``state_ram``                           ``chp_ram_1p``            34          34          0         11
+   ======================================  ========================  ==========  ==========  ========  =======
+
+The IDU is 2.6 times its budget. Its shared datapath (``discriminate``, ``sums``,
+``shared_multiply`` and ``wipe_off``) takes 72,630 of the 105,872 cells. The CORDIC is the largest
+single module, because its 16 iterations are unrolled into a pipeline of 1,264 flops, and
+``sums`` adds every coherent, segment and block sum of a dump with an adder of its own, in two
+cycles of the 32 that each dump has. In ``outputs``, the packet queue keeps its four packets in
+2,099 flops. The full-size run of ``make synth`` above gave 103,067 cells on an earlier tree.
+
+The acquisition engine's table groups the instances of one module at one place in the hierarchy,
+and gives the instance count. A row whose instance path extends that of an earlier row is part
+of that row. The twiddle rotations sit after the odd FFT stages 1 to 13, and all but the
+last have three multipliers for the complex product and a twiddle generator. The generators of
+stages 1 and 3 build their factors with four multipliers each.
+
+.. table:: ``chp_acq`` by module (``make synth_unit UNIT=chp_acq``)
+
+   ===========================================================================  ========================  ======  =======  ======  ======
+   Instances                                                                    Module                    Count   Cells    Flops   Macros
+   ===========================================================================  ========================  ======  =======  ======  ======
+   Whole unit                                                                   ``chp_acq``               1       173,175  15,952  50
+   ``fft``                                                                      ``chp_acq_fft``           1       117,428  10,037  15
+   ``fft/g_stage[*].g_twiddle.rotate``                                          ``chp_acq_fft_rotate``    7       86,053   6,316   0
+   ``fft/g_stage[*].g_twiddle.rotate/g_general.multiply_*``                     ``chp_acq_fft_multiply``  18      45,846   1,584   0
+   ``fft/g_stage[*].g_twiddle.rotate/g_general.twiddle``                        ``chp_acq_fft_twiddle``   6       25,429   2,193   0
+   ``fft/g_stage[*].g_twiddle.rotate/g_general.twiddle/g_factored.multiply_*``  ``chp_acq_fft_multiply``  8       14,138   626     0
+   ``fft/g_stage[*].stage``                                                     ``chp_acq_fft_stage``     15      30,844   3,573   15
+   ``sink``                                                                     ``chp_acq_sink``          1       18,258   1,349   20
+   ``sink/peak_list``                                                           ``chp_acq_peaks``         1       9,069    529     0
+   ``sink/square_real, sink/square_imag``                                       ``chp_acq_multiply``      2       4,612    162     0
+   ``sink/sum_store, sink/hypothesis_store``                                    ``chp_ram_1p``            2       624      8       20
+   ``source``                                                                   ``chp_acq_source``        1       16,468   1,256   0
+   ``source/product_*``                                                         ``chp_acq_multiply``      4       9,224    324     0
+   ``control``                                                                  ``chp_acq_control``       1       14,005   2,070   0
+   ``control/reporter``                                                         ``chp_acq_report``        1       6,634    1,227   0
+   ``control/schedule``                                                         ``chp_acq_schedule``      1       1,325    96      0
+   ``control/divider``                                                          ``chp_acq_divide``        1       1,101    137     0
+   ``registers``                                                                ``chp_acq_csr``           1       5,993    1,094   0
+   ``spectra``                                                                  ``chp_acq_spectrum``      1       1,020    146     15
+   ===========================================================================  ========================  ======  =======  ======  ======
+
+The acquisition engine is 2.9 times its budget. The FFT takes 117,428 of its 173,175 cells, and
+of those the twiddle rotations take 86,053, of which 45,846 are the 18 multipliers of the complex
+products and 25,429 the twiddle generators. The 15 butterfly stages take 30,844. The engine
+without the FFT (55,747 cells) is just under the budget of the whole engine. The full-size run of
+``make synth`` above gave 188,609 cells on an earlier tree.
+
 Register file alone
 ~~~~~~~~~~~~~~~~~~~
 
@@ -1125,15 +1239,18 @@ take 544,379 µm².
 What was not run
 ----------------
 
-- ``make pnr`` has not passed. Of its eleven units, ``chp_timebase`` and ``chp_snapshot`` reached
-  detailed routing, and the other nine were not started. No unit has a final report, so
+- ``make pnr`` has not passed. Of its 21 units, ``chp_timebase`` and ``chp_snapshot`` reached
+  detailed routing, and the other 19 were not started. No unit has a final report, so
   ``syn/layout_report.py`` has only been tried on missing reports, where it fails as it should,
   and ``syn/layout_checks.tcl`` only on the globally routed ``chp_timebase`` and ``chp_snapshot``.
 - ``make synth`` of the single build was not run again on this tree. Its figures above are those of
   the second run on the earlier tree.
 - ``top_regs_reset`` on the netlist had no result, because its Verilator build was stopped before
   it finished.
-- ``make synth_unit`` was not run for the IDU or the acquisition engine. Their split by instance
-  comes from the one-slice run and, for the full-size IDU, from the dual build's run.
+- ``make synth_unit`` of the IDU and the acquisition engine was run on commit ab32423 only, and
+  no timing was reported for either. The splits by instance of the one-slice run and the dual
+  build's run come from earlier trees and were not run again. Of the IDU's submodules, only
+  ``chp_idu_multiply.shared_multiply`` was synthesized alone (7,643 cells, as in the IDU's split),
+  to check the selection by instance. No layout of an IDU submodule was started.
 - The power grid over the macros was inserted without warnings, but its connectivity was not
   checked with ``check_power_grid``, and KLayout DRC and LVS were not run.
