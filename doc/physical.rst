@@ -154,12 +154,12 @@ largest first within a level. The unit itself is the first line. For example:
 
 .. code-block:: none
 
-   synth unit module: discriminate/cordic          chp_idu_cordic     13865    13865     1264      0
+   synth unit module: discriminate/cordic                              chp_idu_cordic              13865    13865     1264      0
 
 The columns are the instance path below the unit, the module, the standard cells of the instance
 with those below it, its own standard cells without them, its flops and its macros. The own cells
-of all lines add up to the unit's standard cells. A RAM wrapper is one line, with the macro tiles
-below it counted in it.
+of all lines add up to the unit's standard cells. A RAM wrapper is one line, and the cells of its
+macro tiles count as its own.
 
 The target stops with an error when ``yosys`` or ``openroad`` is missing, when ``FLOW_HOME`` holds
 no flow, when a step of the flow fails, when ``syn/budgets.txt`` has a line it cannot read, when
