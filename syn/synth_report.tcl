@@ -217,7 +217,7 @@ proc report_modules { unit } {
 
   # Print the tree depth first, standard cells with and without the instances below. The macro
   # tiles of a RAM wrapper are counted as the wrapper's own cells and not listed.
-  puts "\nsynth report: $unit by module, standard cells of each instance with and without those below it"
+  puts "\nsynth report: $unit by module, cells with and without the instances below"
   set row "synth unit module: %-48s %-24s %8s %8s %8s %6s"
   puts [format $row instance module cells own flops macros]
   set pending [list ""]
