@@ -1150,7 +1150,9 @@ The acquisition engine is 2.9 times its budget. The FFT takes 117,428 of its 173
 of those the twiddle rotations take 86,053, of which 45,846 are the 18 multipliers of the complex
 products and 25,429 the twiddle generators. The 15 butterfly stages take 30,844. The engine
 without the FFT (55,747 cells) is just under the budget of the whole engine. The full-size run of
-``make synth`` above gave 188,609 cells on an earlier tree.
+``make synth`` above gave 188,609 cells on an earlier tree. Note that ``make fft_area`` gives the
+FFT 62,831 cells (:doc:`fft`, Area). That target uses Yosys's generic script rather than the flow's
+synthesis, so its figure is not comparable with the 117,428 cells here.
 
 Register file alone
 ~~~~~~~~~~~~~~~~~~~
