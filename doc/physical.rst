@@ -334,6 +334,35 @@ To lay out one of them, or to pick up a run that stopped, name it as the unit, f
    make pnr_unit UNIT=chp_idu_sums
    make pnr_unit UNIT=chp_idu_multiply.shared_multiply
 
+Three of the submodules were synthesized alone with ``make synth_unit`` on the RTL of commit
+ab32423, and their setup at the slow corner was read from the netlist with ``repair_design`` and
+``report_checks`` without wires, outside the make targets. The port delays of
+``syn/constraint.sdc`` applied. A submodule alone comes out slightly smaller than inside the IDU.
+
+.. list-table:: IDU submodules alone (``make synth_unit``), setup at the slow corner without wires
+   :header-rows: 1
+
+   * - ``UNIT``
+     - Standard cells alone
+     - Inside the IDU
+     - Worst slack (ns)
+     - Worst path
+   * - ``chp_idu_discriminate``
+     - 42,105
+     - 42,743
+     - +3.23
+     - From the job timer into the block ratio of the lock detectors
+   * - ``chp_idu_sums``
+     - 16,141
+     - 16,544
+     - +1.59
+     - From the input ``decide`` into the integration state
+   * - ``chp_idu_multiply.shared_multiply``
+     - 7,643
+     - 7,643
+     - +0.71
+     - From the input ``a`` into the first stage of the multiplier
+
 Two parts of the IDU are not laid out by any of these runs. They are the IDU's own logic (5,643
 cells, the dump register, the integration window and the glue between the submodules) and the
 state RAM (``state_ram``, 34 cells and 11 macros), whose module ``chp_ram_1p`` has many bodies.
@@ -1252,7 +1281,8 @@ What was not run
 - ``make synth_unit`` of the IDU and the acquisition engine was run on commit ab32423 only, and
   no timing was reported for either. The splits by instance of the one-slice run and the dual
   build's run come from earlier trees and were not run again. Of the IDU's submodules, only
-  ``chp_idu_multiply.shared_multiply`` was synthesized alone (7,643 cells, as in the IDU's split),
-  to check the selection by instance. No layout of an IDU submodule was started.
+  ``chp_idu_discriminate``, ``chp_idu_sums`` and ``chp_idu_multiply.shared_multiply`` were
+  synthesized alone. The selection of the other eight was checked only by matching their names
+  against the modules of the IDU's run. No layout of an IDU submodule was started.
 - The power grid over the macros was inserted without warnings, but its connectivity was not
   checked with ``check_power_grid``, and KLayout DRC and LVS were not run.
