@@ -113,11 +113,11 @@ synth_unit:
 # Layout of every unit of chp_core as its own top, outside CI. Units near or under 60,000 cells
 # at full size are laid out at full size, the others at the reduced size given here.
 # The IDU keeps about 105,000 cells at any channel count, so each of its submodules is laid out
-# as its own top at full size. The shared multiplier is one of three bodies of chp_idu_multiply,
-# so it is named with its instance.
-PNR_IDU_UNITS = chp_idu_grid chp_idu_records chp_idu_config chp_idu_abort chp_idu_wipe \
-                chp_idu_registers chp_idu_nh20 chp_idu_outputs chp_idu_multiply.shared_multiply \
-                chp_idu_sums chp_idu_discriminate
+# as its own top at full size. The state RAM and the shared multiplier are each one of several
+# bodies of their module, so they are named with their instance.
+PNR_IDU_UNITS = chp_ram_1p.state_ram chp_idu_grid chp_idu_records chp_idu_config chp_idu_abort \
+                chp_idu_wipe chp_idu_registers chp_idu_nh20 chp_idu_outputs \
+                chp_idu_multiply.shared_multiply chp_idu_sums chp_idu_discriminate
 PNR_UNITS = chp_timebase chp_fe chp_snapshot chp_seq chp_regs chp_dma chp_fec chp_loop \
             chp_corr $(PNR_IDU_UNITS) chp_acq
 PNR_SIZE = NUM_SLICES=12

@@ -269,10 +269,11 @@ samples per chip fit into one FFT block, as 10,230 chips do at 32,768 points.
 The IDU by submodule
 ~~~~~~~~~~~~~~~~~~~~
 
-``make pnr`` lays out the eleven submodules of ``chp_idu`` below, each as its own top at full
+``make pnr`` lays out the twelve submodules of ``chp_idu`` below, each as its own top at full
 size, in place of the IDU. A submodule is named like a unit, and the flow keeps it as
-``make synth_unit`` does. The shared multiplier is one of three bodies of ``chp_idu_multiply``,
-so it is named with its instance (see One unit). The cells are those of
+``make synth_unit`` does. The state RAM and the shared multiplier are each one of several bodies
+of their module (``chp_ram_1p`` and ``chp_idu_multiply``), so they are named with their instance
+(see One unit). The cells are those of
 ``make synth_unit UNIT=chp_idu`` (see The IDU and the acquisition engine by module).
 
 .. list-table:: IDU submodules laid out by ``make pnr``
@@ -282,6 +283,10 @@ so it is named with its instance (see One unit). The cells are those of
      - Instance in ``chp_idu``
      - Standard cells
      - Macros
+   * - ``chp_ram_1p.state_ram``
+     - ``state_ram``
+     - 34
+     - 11
    * - ``chp_idu_grid``
      - ``grid_decide``
      - 1,003
@@ -337,7 +342,8 @@ To lay out one of them, or to pick up a run that stopped, name it as the unit, f
 Three of the submodules were synthesized alone with ``make synth_unit`` on the RTL of commit
 ab32423, and their setup at the slow corner was read from the netlist with ``repair_design`` and
 ``report_checks`` without wires, outside the make targets. The port delays of
-``syn/constraint.sdc`` applied. A submodule alone comes out slightly smaller than inside the IDU.
+``syn/constraint.sdc`` applied. The discriminator block and the sums come out slightly smaller
+alone than inside the IDU.
 
 .. list-table:: IDU submodules alone (``make synth_unit``), setup at the slow corner without wires
    :header-rows: 1
@@ -363,13 +369,12 @@ ab32423, and their setup at the slow corner was read from the netlist with ``rep
      - +0.71
      - From the input ``a`` into the first stage of the multiplier
 
-Two parts of the IDU are not laid out by any of these runs. They are the IDU's own logic (5,643
-cells, the dump register, the integration window and the glue between the submodules) and the
-state RAM (``state_ram``, 34 cells and 11 macros), whose module ``chp_ram_1p`` has many bodies.
-A path that runs from one submodule into another is not timed as a whole. Each side is checked
-only against the port delays, which give it 7.1 ns of the period, so such a path can pass both runs
-and still miss setup in the IDU, or fail a run although it would meet timing in the IDU. ``make pnr_unit UNIT=chp_idu`` still lays out the whole IDU with four channels
-(``chp_l5_top``, 1 slice), which ``make pnr`` no longer runs.
+The IDU's own logic (5,643 cells, the dump register, the integration window and the glue between
+the submodules) is not laid out by any of these runs. A path that runs from one submodule into
+another is not timed as a whole. Each side is checked only against the port delays, which give it
+7.1 ns of the period, so such a path can pass both runs and still miss setup in the IDU, or fail a
+run although it would meet timing in the IDU. ``make pnr_unit UNIT=chp_idu`` still lays out the
+whole IDU with four channels (``chp_l5_top``, 1 slice), which ``make pnr`` no longer runs.
 
 Each unit runs in its own flow variant, so runs do not collide:
 
@@ -1270,8 +1275,8 @@ take 544,379 µm².
 What was not run
 ----------------
 
-- ``make pnr`` has not passed. Of its 21 units, ``chp_timebase`` and ``chp_snapshot`` reached
-  detailed routing, and the other 19 were not started. No unit has a final report, so
+- ``make pnr`` has not passed. Of its 22 units, ``chp_timebase`` and ``chp_snapshot`` reached
+  detailed routing, and the other 20 were not started. No unit has a final report, so
   ``syn/layout_report.py`` has only been tried on missing reports, where it fails as it should,
   and ``syn/layout_checks.tcl`` only on the globally routed ``chp_timebase`` and ``chp_snapshot``.
 - ``make synth`` of the single build was not run again on this tree. Its figures above are those of
@@ -1282,7 +1287,7 @@ What was not run
   no timing was reported for either. The splits by instance of the one-slice run and the dual
   build's run come from earlier trees and were not run again. Of the IDU's submodules, only
   ``chp_idu_discriminate``, ``chp_idu_sums`` and ``chp_idu_multiply.shared_multiply`` were
-  synthesized alone. The selection of the other eight was checked only by matching their names
+  synthesized alone. The selection of the other nine was checked only by matching their names
   against the modules of the IDU's run. No layout of an IDU submodule was started.
 - The power grid over the macros was inserted without warnings, but its connectivity was not
   checked with ``check_power_grid``, and KLayout DRC and LVS were not run.
