@@ -19,9 +19,9 @@ None of these targets runs in CI.
      - Synthesizes one unit module alone, with the parameters it has in the full-size build, and
        prints its cells, flops and macros beside its budget and split by module
    * - ``make pnr``
-     - Lays out every unit of ``chp_core`` as its own top, through floorplan, placement, clock
-       tree, routing and fill, then checks slack, router DRC and unrouted nets of all of them with
-       ``syn/layout_report.py``
+     - Lays out every unit of ``chp_core`` as its own top, and the IDU submodule by submodule,
+       through floorplan, placement, clock tree, routing and fill, then checks slack, router DRC
+       and unrouted nets of all of them with ``syn/layout_report.py``
    * - ``make pnr_unit UNIT=chp_fe``
      - Lays out one unit at the size ``make pnr`` gives it
    * - ``make netlist``
@@ -222,7 +222,7 @@ Layout
 ------
 
 The block is far over 40,000 cells, and so is the one-slice build, so ``make pnr`` lays out every
-unit of ``chp_core`` as its own top. Each run elaborates a whole build, keeps one unit as
+unit of ``chp_core`` as its own top, and the IDU by submodule. Each run elaborates a whole build, keeps one unit as
 ``make synth_unit`` does, and takes it through floorplan, macro placement, power grid, placement,
 clock tree, routing and fill with the same ``syn/config.mk`` and ``syn/constraint.sdc``. The
 unit's interface signals become its ports, so every port of a unit carries the same input and
