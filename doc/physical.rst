@@ -401,8 +401,8 @@ Layout results
 
 The layouts below were run on the RTL of this release, two units at a time with two threads each,
 under ``nice`` on a machine that test runs kept loaded with 12 to 24 runnable processes.
-``chp_timebase`` passes every check, and ``chp_snapshot`` is routed without a violation but misses
-setup and hold at the slow corner and hold at the fast corner. The figures of a completed run are read from
+``chp_timebase`` and ``chp_fe`` pass every check, and ``chp_snapshot`` is routed without a
+violation but misses setup and hold at the slow corner and hold at the fast corner. The figures of a completed run are read from
 ``6_layout_checks.rpt`` by ``syn/layout_report.py``, with the final parasitics, and the router's
 DRC count from ``5_route_drc.rpt``. For a run that did not complete, the table gives the furthest
 step and the slack after global routing, with parasitics estimated from the global routes.
@@ -443,12 +443,24 @@ step and the slack after global routing, with parasitics estimated from the glob
      - 0
      - 0
      - Fails on setup and hold, 3 h 5 min from synthesis to the final report
+   * - ``chp_fe``
+     - Full
+     - 8,315
+     - 0
+     - +0.611
+     - +0.455
+     - +1.918
+     - +0.180
+     - 0
+     - 0
+     - Passes, 1 h 4 min of flow steps (stopped after fill and picked up for the final report)
 
-``chp_fe`` was started after ``chp_timebase`` and had not finished, and the other units
-(``chp_fec``, ``chp_seq``, ``chp_regs``, ``chp_dma``, ``chp_loop``, ``chp_corr``, ``chp_idu`` and
-``chp_acq``) were not started in this release, so ``make pnr`` does not pass yet. The detailed
-router of ``chp_timebase`` went from 5,729 violations in its first pass to none, and the second
-routing after timing repair ended with none as well.
+``chp_fe`` ran on the RTL of an earlier tree whose front end is the same as this release's. Its
+run stopped after the fill step and was picked up from there for the final report. ``chp_fec``,
+``chp_dma`` and ``chp_regs`` were started after it, and the other units (``chp_seq``,
+``chp_loop``, ``chp_corr``, the IDU's submodules and ``chp_acq``) were not started in this
+release, so ``make pnr`` does not pass yet. The detailed router of ``chp_timebase`` went from 5,729 violations in its first
+pass to none, and the second routing after timing repair ended with none as well.
 
 In ``chp_snapshot`` the final worst setup path runs from the input port ``csr.write_strobe[1]``
 through hold delay cells to ``blanked_count[3]`` (−1.032 ns at the slow corner), so its margin is
@@ -1275,10 +1287,9 @@ take 544,379 µm².
 What was not run
 ----------------
 
-- ``make pnr`` has not passed. Of its 22 units, ``chp_timebase`` and ``chp_snapshot`` reached
-  detailed routing, and the other 20 were not started. No unit has a final report, so
-  ``syn/layout_report.py`` has only been tried on missing reports, where it fails as it should,
-  and ``syn/layout_checks.tcl`` only on the globally routed ``chp_timebase`` and ``chp_snapshot``.
+- ``make pnr`` has not passed. Of its 22 units, ``chp_timebase`` and ``chp_fe`` pass,
+  ``chp_snapshot`` completed and misses setup and hold, and the others did not complete (see Layout
+  results).
 - ``make synth`` of the single build was not run again on this tree. Its figures above are those of
   the second run on the earlier tree.
 - ``top_regs_reset`` on the netlist had no result, because its Verilator build was stopped before

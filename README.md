@@ -205,6 +205,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | Standard cells of `chp_regs` at full size | 15,000 | 24,878 | `make synth_unit UNIT=chp_regs` |
 | Standard cells of `chp_seq` at full size | 15,000 | 15,511 (14,642 before the records after an abort) | `make synth_unit UNIT=chp_seq` |
 | Layout of `chp_timebase` at full size: routed, router DRC, setup and hold at the slow and fast corners | all nets routed, no violation, no negative slack | 9,270 cells, 0 unrouted, 0 violations, setup +0.642 ns slow and +1.588 ns fast, hold +0.339 ns slow and +0.194 ns fast | `make pnr_unit UNIT=chp_timebase` |
+| Layout of `chp_fe` at full size: routed, router DRC, setup and hold at the slow and fast corners | all nets routed, no violation, no negative slack | 8,315 cells, 0 unrouted, 0 violations, setup +0.611 ns slow and +1.918 ns fast, hold +0.455 ns slow and +0.180 ns fast | `make pnr_unit UNIT=chp_fe` |
 
 The C/N0 estimate reads the pilot alone. For a satellite whose data and pilot carry equal power, as in
 the front-end model, it therefore reads 3.01 dB below the satellite's total C/N0, and the front end
@@ -240,15 +241,15 @@ It also holds one mutant row, which is reported by `make mutants` without failin
 
 Targets missed:
 
-- Layout. `make pnr` lays out every unit of `chp_core` as its own top (`doc/physical.rst`). Only
-  the time base has completed the flow, and it passes every check (9,270 cells, worst setup
-  +0.642 ns slow, worst hold +0.194 ns fast, no router violation, no unrouted net). The snapshot
-  memory, on its second attempt, is routed with no violation and no unrouted net but misses setup by
-  1.032 ns and hold by 0.393 ns at the slow corner and hold by 0.137 ns at the fast corner, on paths
-  from input ports through hold delay cells and into its SRAM macros (`doc/physical.rst`). The front
-  end was started, and the other eight units have not been started, so the layout checks of the
-  requirements are unmet. The IDU has about 105,000 cells even at four channels and must be
-  laid out by submodule.
+- Layout. `make pnr` lays out every unit of `chp_core` as its own top, and the IDU as twelve
+  submodules at full size (`doc/physical.rst`). The time base and the front end have completed the
+  flow and pass every check (9,270 and 8,315 cells, worst setup +0.642 and +0.611 ns slow, worst
+  hold +0.194 and +0.180 ns fast, no router violation, no unrouted net). The snapshot memory, on its
+  second attempt, is routed with no violation and no unrouted net but misses setup by 1.032 ns and
+  hold by 0.393 ns at the slow corner and hold by 0.137 ns at the fast corner, on paths from input
+  ports through hold delay cells and into its SRAM macros (`doc/physical.rst`). The other units
+  have not completed the flow, so the layout checks of the requirements are unmet. The IDU's own
+  logic (5,643 cells) and the paths between its submodules are not covered by any layout run.
 - The top-level test on the synthesized netlist (`make netlist`, `top_regs_reset` in Verilator) has
   no result: the Verilator build of the flattened one-slice netlist was stopped at 6.4 GB. The reset
   check of the same netlist in Icarus passes.
