@@ -121,15 +121,53 @@ module tb_loop;
   int unsigned max_job_cycles = 0;
   int unsigned max_tracking_job_cycles = 0;
 
-  // Stop at the error limit, because a broken engine can keep a long random run going for minutes
-  function automatic void fail(string message);
-    errors++;
-    if (errors <= MaxErrors) $display("ERROR at cycle %0d: %s", cycle, message);
-    if (errors == MaxErrors) begin
-      $display("TEST FAILED (stopped at %0d errors)", errors);
-      $fatal(1, "loop engine test failed");
-    end
-  endfunction
+  // Configuration accesses, each run by the configuration driver process
+  typedef struct {
+    cfg_op_e op;
+    channel_t channel;
+    logic slot;
+    page_word_t word;
+    logic [31:0] data;
+  } cfg_request_t;
+
+  cfg_request_t cfg_requests[$];
+  int unsigned cfg_issued = 0;
+  int unsigned cfg_completed = 0;
+
+  // Packets with their prediction, each run by the packet driver process
+  typedef struct {
+    packet_t packet;
+    bit stale;
+    bit optional;
+    int unsigned gap;
+  } packet_request_t;
+
+  packet_request_t packet_requests[$];
+  int unsigned packets_issued = 0;
+  int unsigned packets_completed = 0;
+
+  // Handoff requests sent and answers checked
+  handoff_request_t handoff_sent[$];
+  int unsigned handoff_ready_percent = 100;
+  int unsigned handoff_answers = 0;
+  int unsigned handoff_faults = 0;
+  bit handoff_check = 1;
+  longint unsigned handoff_start_cycle;
+  int unsigned max_handoff_cycles = 0;
+
+  // Cycles of the last job take, decode and switch, and of every configuration access taken
+  longint unsigned window_take_cycle;
+  longint unsigned window_decode_cycle;
+  longint unsigned window_switch_cycle;
+  longint unsigned window_access_cycles[$];
+  int unsigned window_switched_first = 0;
+  int window_earliest = 1000;
+  int window_latest = -1000;
+
+  // Keep the tasks and functions in a class, because Verilator inlines a module task into every
+  // caller, which turned the whole testbench into one coroutine that took most of the build
+  typedef class loop_bench;
+  loop_bench bench = new;
 
   // Drive the inputs idle
   initial begin
@@ -159,8 +197,11 @@ module tb_loop;
     if (!rst && dut.sequencer.job_valid && dut.sequencer.job_ready) begin
       job_start_cycle <= cycle;
     end
+    // Write the longest job at once, because the load test clears it from a class task, and a
+    // nonblocking write beside that is refused by the simulator. Every reader waits for a falling
+    // edge first.
     if (!rst && rates.valid && cycle - job_start_cycle > max_job_cycles) begin
-      max_job_cycles <= int'(cycle - job_start_cycle);
+      max_job_cycles = int'(cycle - job_start_cycle);
     end
     if (!rst && rates.valid && !dut.sequencer.long_job
         && cycle - job_start_cycle > max_tracking_job_cycles) begin
@@ -191,7 +232,7 @@ module tb_loop;
       seen_rates.push_back(rates.write);
       if (trace) $display("trace %0d: rate channel %0d epoch %0d", cycle, rates.write.channel, rates.write.epoch);
       rate_writes++;
-      if (!closed_loop) check_rate(rates.write);
+      if (!closed_loop) bench.check_rate(rates.write);
     end
   end
 
@@ -199,7 +240,7 @@ module tb_loop;
   always @(posedge clk) begin
     if (!rst && events.valid && events.ready) begin
       events_seen++;
-      if (events.payload.kind != EventLoopFault) fail("event of the wrong kind");
+      if (events.payload.kind != EventLoopFault) bench.fail("event of the wrong kind");
     end
   end
 
@@ -211,12 +252,12 @@ module tb_loop;
     loop_records.dropped <= 1'b0;
     if (!rst && loop_records.valid) begin
       if (loop_records.record.header.sequence_num != next_record_sequence) begin
-        fail($sformatf("record sequence number %0d, expected %0d", loop_records.record.header.sequence_num,
+        bench.fail($sformatf("record sequence number %0d, expected %0d", loop_records.record.header.sequence_num,
                        next_record_sequence));
       end
       next_record_sequence = loop_records.record.header.sequence_num + 1'b1;
       records_seen++;
-      check_record(loop_records.record);
+      bench.check_record(loop_records.record);
       if ($urandom_range(0, 99) < drop_percent) begin
         loop_records.dropped <= 1'b1;
         records_dropped_by_tb++;
@@ -234,6 +275,85 @@ module tb_loop;
       outstanding[dut.finish_channel]--;
     end
   end
+
+  // Configuration bus driver
+  initial begin : cfg_driver
+    cfg_request_t request;
+    forever begin
+      wait (cfg_requests.size() > 0);
+      request = cfg_requests.pop_front();
+      bench.cfg_drive(request.op, request.channel, request.slot, request.word, request.data);
+      cfg_completed++;
+    end
+  end
+
+  // Packet driver
+  initial begin : packet_driver
+    packet_request_t request;
+    forever begin
+      wait (packet_requests.size() > 0);
+      request = packet_requests.pop_front();
+      bench.predict_and_send(request.packet, request.stale, request.optional, request.gap);
+      packets_completed++;
+    end
+  end
+
+  // Length of every handoff job on the datapath
+  always @(posedge clk) begin
+    if (!rst && dut.sequencer.handoff_start) handoff_start_cycle <= cycle;
+    if (!rst && dut.sequencer.handoff_finish && cycle - handoff_start_cycle > max_handoff_cycles) begin
+      max_handoff_cycles <= int'(cycle - handoff_start_cycle);
+    end
+  end
+
+  // Check every answer against the reference as it leaves
+  always @(posedge clk) begin
+    if (!rst && handoff_results.valid && handoff_results.ready && handoff_check) begin
+      handoff_result_t expected;
+      if (handoff_sent.size() == 0) begin
+        bench.fail("handoff answer without a request");
+      end else begin
+        expected = handoff_reference(handoff_sent.pop_front());
+        if (handoff_results.payload != expected) begin
+          bench.fail($sformatf("handoff answer %p, reference %p", handoff_results.payload, expected));
+        end
+        handoff_answers++;
+        if (expected.fault) handoff_faults++;
+      end
+    end
+  end
+
+  // Randomize the result stream's ready
+  always @(negedge clk) begin
+    handoff_results.ready <= $urandom_range(99) < handoff_ready_percent;
+  end
+
+  // The decode follows the take by the three slot reads, and by two more when the job reads the
+  // next interval's slot
+  always @(posedge clk) begin
+    if (!rst && dut.sequencer.job_valid && dut.sequencer.job_ready) begin
+      window_take_cycle <= cycle;
+      window_decode_cycle <= cycle + (dut.sequencer.next_read_now ? 6 : 4);
+    end
+    if (!rst && ctrl.switch_valid) begin
+      window_switch_cycle <= cycle;
+    end
+    if (!rst && cfg.valid && cfg.ready) begin
+      window_access_cycles.push_back(cycle);
+    end
+  end
+
+  class loop_bench;
+
+  // Stop at the error limit, because a broken engine can keep a long random run going for minutes
+  function automatic void fail(string message);
+    errors++;
+    if (errors <= MaxErrors) $display("ERROR at cycle %0d: %s", cycle, message);
+    if (errors == MaxErrors) begin
+      $display("TEST FAILED (stopped at %0d errors)", errors);
+      $fatal(1, "loop engine test failed");
+    end
+  endfunction
 
   // Wait for the channel's earlier job, or its commit to complete
   task automatic wait_channel(channel_t channel, bit commit = 1);
@@ -292,19 +412,6 @@ module tb_loop;
   endfunction
 
   // Configuration bus
-  // Configuration bus. One driver process runs every access, so the body is built once.
-  typedef struct {
-    cfg_op_e op;
-    channel_t channel;
-    logic slot;
-    page_word_t word;
-    logic [31:0] data;
-  } cfg_request_t;
-
-  cfg_request_t cfg_requests[$];
-  int unsigned cfg_issued = 0;
-  int unsigned cfg_completed = 0;
-
   task automatic cfg_send(cfg_op_e op, channel_t channel, logic slot, page_word_t word, logic [31:0] data);
     int unsigned ticket;
     cfg_requests.push_back('{op: op, channel: channel, slot: slot, word: word, data: data});
@@ -312,16 +419,6 @@ module tb_loop;
     ticket = cfg_issued;
     wait (cfg_completed >= ticket);
   endtask
-
-  initial begin : cfg_driver
-    cfg_request_t request;
-    forever begin
-      wait (cfg_requests.size() > 0);
-      request = cfg_requests.pop_front();
-      cfg_drive(request.op, request.channel, request.slot, request.word, request.data);
-      cfg_completed++;
-    end
-  end
 
   task automatic cfg_drive(cfg_op_e op, channel_t channel, logic slot, page_word_t word, logic [31:0] data);
     @(negedge clk);
@@ -629,18 +726,6 @@ module tb_loop;
   endfunction
 
   // Predict a packet's job and send it
-  // Packets with their prediction, through one driver process
-  typedef struct {
-    packet_t packet;
-    bit stale;
-    bit optional;
-    int unsigned gap;
-  } packet_request_t;
-
-  packet_request_t packet_requests[$];
-  int unsigned packets_issued = 0;
-  int unsigned packets_completed = 0;
-
   task automatic send_predicted(packet_t packet, bit stale, bit optional, int unsigned gap);
     int unsigned ticket;
     packet_requests.push_back('{packet: packet, stale: stale, optional: optional, gap: gap});
@@ -648,16 +733,6 @@ module tb_loop;
     ticket = packets_issued;
     wait (packets_completed >= ticket);
   endtask
-
-  initial begin : packet_driver
-    packet_request_t request;
-    forever begin
-      wait (packet_requests.size() > 0);
-      request = packet_requests.pop_front();
-      predict_and_send(request.packet, request.stale, request.optional, request.gap);
-      packets_completed++;
-    end
-  end
 
   // Send a packet of an aborted channel, which is dropped and counted as stale. A job or record
   // of it shows in LoopJobs and as an unexpected record.
@@ -1006,6 +1081,16 @@ module tb_loop;
     $display("tb_loop: %0d aborts landed while the channel's own job ran", aborts_in_job);
   endtask
 
+  `include "tb_loop_load.svh"
+  `include "tb_loop_jitter.svh"
+  `include "tb_loop_handoff.svh"
+  `include "tb_loop_handover.svh"
+  `include "tb_loop_gains.svh"
+  `include "tb_loop_window.svh"
+  `include "tb_loop_kalman_length.svh"
+
+  endclass
+
   initial begin
     longint unsigned watchdog;
     rst = 1'b1;
@@ -1018,22 +1103,22 @@ module tb_loop;
     fork
       begin
         case (mode)
-          "function": run_function();
-          "load": run_load();
-          "jitter": run_jitter();
-          "handoff": run_handoff();
-          "handover": run_handover();
-          "gain_sets": run_gain_sets();
-          "window": run_window();
-          "kalman_length": run_kalman_length();
-          default: fail({"unknown mode ", mode});
+          "function": bench.run_function();
+          "load": bench.run_load();
+          "jitter": bench.run_jitter();
+          "handoff": bench.run_handoff();
+          "handover": bench.run_handover();
+          "gain_sets": bench.run_gain_sets();
+          "window": bench.run_window();
+          "kalman_length": bench.run_kalman_length();
+          default: bench.fail({"unknown mode ", mode});
         endcase
       end
       begin
         watchdog = WatchdogCycles;
         void'($value$plusargs("watchdog=%d", watchdog));
         wait (cycle >= watchdog);
-        fail("cycle watchdog expired");
+        bench.fail("cycle watchdog expired");
       end
     join_any
     if (errors == 0) begin
@@ -1044,13 +1129,5 @@ module tb_loop;
       $fatal(1, "loop engine test failed");
     end
   end
-
-  `include "tb_loop_load.svh"
-  `include "tb_loop_jitter.svh"
-  `include "tb_loop_handoff.svh"
-  `include "tb_loop_handover.svh"
-  `include "tb_loop_gains.svh"
-  `include "tb_loop_window.svh"
-  `include "tb_loop_kalman_length.svh"
 
 endmodule

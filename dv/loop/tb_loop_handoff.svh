@@ -6,44 +6,6 @@ localparam real CodeBudgetChips = 0.25;
 localparam real DopplerBudgetHz = 25.0;
 localparam real CoherentSeconds = 1.0e-3;
 
-handoff_request_t handoff_sent[$];
-int unsigned handoff_ready_percent = 100;
-int unsigned handoff_answers = 0;
-int unsigned handoff_faults = 0;
-bit handoff_check = 1;
-longint unsigned handoff_start_cycle;
-int unsigned max_handoff_cycles = 0;
-
-// Length of every handoff job on the datapath
-always @(posedge clk) begin
-  if (!rst && dut.sequencer.handoff_start) handoff_start_cycle <= cycle;
-  if (!rst && dut.sequencer.handoff_finish && cycle - handoff_start_cycle > max_handoff_cycles) begin
-    max_handoff_cycles <= int'(cycle - handoff_start_cycle);
-  end
-end
-
-// Check every answer against the reference as it leaves
-always @(posedge clk) begin
-  if (!rst && handoff_results.valid && handoff_results.ready && handoff_check) begin
-    handoff_result_t expected;
-    if (handoff_sent.size() == 0) begin
-      fail("handoff answer without a request");
-    end else begin
-      expected = handoff_reference(handoff_sent.pop_front());
-      if (handoff_results.payload != expected) begin
-        fail($sformatf("handoff answer %p, reference %p", handoff_results.payload, expected));
-      end
-      handoff_answers++;
-      if (expected.fault) handoff_faults++;
-    end
-  end
-end
-
-// Randomize the result stream's ready
-always @(negedge clk) begin
-  handoff_results.ready <= $urandom_range(99) < handoff_ready_percent;
-end
-
 task automatic send_handoff(handoff_request_t request);
   @(negedge clk);
   handoff_requests.valid = 1'b1;

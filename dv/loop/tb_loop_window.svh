@@ -7,30 +7,6 @@ localparam int WindowLastOffset = 12;
 localparam int WindowWordFirstOffset = -8;
 localparam int WindowWordLastOffset = 70;
 
-// Cycles of the last job take, decode and switch, and of every configuration access taken
-longint unsigned window_take_cycle;
-longint unsigned window_decode_cycle;
-longint unsigned window_switch_cycle;
-longint unsigned window_access_cycles[$];
-int unsigned window_switched_first = 0;
-int window_earliest = 1000;
-int window_latest = -1000;
-
-// The decode follows the take by the three slot reads, and by two more when the job reads the
-// next interval's slot
-always @(posedge clk) begin
-  if (!rst && dut.sequencer.job_valid && dut.sequencer.job_ready) begin
-    window_take_cycle <= cycle;
-    window_decode_cycle <= cycle + (dut.sequencer.next_read_now ? 6 : 4);
-  end
-  if (!rst && ctrl.switch_valid) begin
-    window_switch_cycle <= cycle;
-  end
-  if (!rst && cfg.valid && cfg.ready) begin
-    window_access_cycles.push_back(cycle);
-  end
-end
-
 // Random loop page for a slot: type, override, spacing, record bit clear, every gain
 task automatic window_program(channel_t channel, logic slot);
   word_t gains[11];
