@@ -1400,6 +1400,18 @@ folder) on the shared 8-core machine while other builds and layout runs kept its
      - not measured
      - 41 together, row 25 surviving as waived
      - ``tb_chp_ram`` counts cover points only, ``tb_chp_fe`` is at ``-O1``
+   * - ``tb_loop`` with line points
+     - 813
+     - 80
+     - tasks and functions in a class
+   * - The ten ``tb_loop`` tests of ``make test``, by the simulator's own CPU figure
+     - 171
+     - 15
+     - tasks and functions in a class
+   * - Mutant row 45 (``tb_loop``, ``loop_function``)
+     - 136
+     - 49
+     - tasks and functions in a class, still ``-O0`` without coverage
 
 ``tb_regs`` and ``tb_regs_single`` must stay two builds. The register file's ``NumAntennas`` changes its
 RTL (the pair registers and the antenna fields exist only in the dual build), and Verilator compiles each
@@ -1409,13 +1421,28 @@ well. Most of either build is the testbench, not the register file. Verilator in
 keep a task out of line when the task touches module signals (``IMPURE``) or when a control file asks
 for it. ``-O0`` keeps that file cheap, and their 23 tests still take only a few seconds each.
 
-``tb_loop`` costs 857 s with line points at ``-O1``, the largest build of the suite, for the same reason:
-its test tasks become one coroutine of 196,000 lines (14.6 MB), on which GCC spent more than 680 s at
-``-O1``. At ``-O0`` without coverage the whole build took 132 s, but ``loop_function`` then ran 66 s
-against 10 to 12 s, and ``-Og`` had spent 137 s on that one file when it was stopped. The testbench
-stays at ``-O1`` with line points, because without its data the loop unit falls below 90 %.
-Only row 45 of the mutants, whose change renumbers the whole model so that nothing is found in the
-cache, builds at ``-O0``.
+Verilator inlines a module task into every caller, and it refuses to keep a task out of line when the
+task touches module signals (``IMPURE``) or when a control file asks for it. The test tasks of
+``tb_loop`` therefore became one coroutine of 201,000 lines of C++ (15 MB), on which GCC spent more
+than 680 s of the build. The testbench now keeps its tasks and functions in a class declared inside the
+module (``loop_bench``). Verilator compiles each class method once, as a function of its own, so the
+largest function is now 12,900 lines, and the module keeps the declarations and every process. A
+task added to the testbench goes into the class, and a process calls it through the class handle
+(``bench``). The Verilator options that limit inlining do not reach this. On the earlier testbench,
+``--inline-mult 0``, ``-fno-inline``, ``--output-split-cfuncs 2000`` and ``--output-split 2000`` each left
+the coroutine at 199,670 lines or more, because a coroutine is never split, so none of them is used.
+
+The ``tb_loop`` build in the table above was measured before and after the change with a private
+empty cache, with the test figures read from each test's own CPU line. The tests run about ten times
+faster (``loop_jitter`` 276 s against 26 s), and the cause was not examined further. Event controls
+inside class methods are resumed by Verilator's dynamic scheduler, which can order them differently
+from module processes waiting on the same edge, but every ``tb_loop`` test prints exactly the lines it
+printed before, because the module processes that draw random numbers have no timing control. The
+testbench stays at ``-O1`` with line points, because without its data the loop unit falls below 90 %.
+
+Mutant row 45 drops a case item of the loop program table, which still renumbers every object of the
+module, so it builds at ``-O0`` without coverage, for 49 s against 61 s with the options of
+``make test``.
 
 The list of testbenches with line points was chosen from one run of all 24 unit testbenches and
 ``tb_top_seq`` with line points and a cheap part of their tests (124 tests of 8 s or less in
