@@ -118,17 +118,10 @@ module tb_regs
       .irq(irq)
   );
 
-  // Report helpers
-  function automatic void fail(string message);
-    errors++;
-    $display("[%0d] ERROR %s", cycle, message);
-  endfunction
-
-  function automatic void check_equal(string what, logic [31:0] seen, logic [31:0] expected);
-    checks++;
-    if (seen !== expected)
-      fail($sformatf("%s: seen 0x%08h, expected 0x%08h", what, seen, expected));
-  endfunction
+  // Keep the tasks and functions in a class, because Verilator inlines a module task into every
+  // caller, which turned the whole testbench into one coroutine that took most of the build
+  typedef class regs_bench;
+  regs_bench bench = new;
 
   // Random response backpressure and response capture
   logic [ 1:0] b_queue[$];
@@ -146,6 +139,346 @@ module tb_regs
       if (rvalid && rready) r_queue.push_back({rresp, rdata});
     end
   end
+
+  // Host view of the shadow pages
+  logic [31:0] page_model[NumChannels][PageWords];
+
+  // Unit register windows: answer after a few cycles, SLVERR at word 0xFF. A hung window keeps its
+  // request and answers it once released.
+  logic [7:0] csr_address[NumWindows];
+  logic [31:0] csr_data[NumWindows];
+  logic [3:0] csr_strobe[NumWindows];
+  logic csr_was_write[NumWindows];
+  int unsigned csr_requests[NumWindows];
+  bit csr_interrupt[NumWindows];
+  bit csr_hang[NumWindows];
+
+  for (genvar u = 0; u < NumWindows; u++) begin : g_window
+    int countdown = -1;
+    bit held = 0;
+    always @(posedge clk) begin
+      csr[u].response  <= 1'b0;
+      csr[u].interrupt <= csr_interrupt[u];
+      if (rst) begin
+        countdown = -1;
+        held = 0;
+        csr[u].error <= 1'b0;
+        csr[u].read_data <= '0;
+      end else begin
+        if (held && !csr_hang[u]) begin
+          held = 0;
+          countdown = 0;
+        end
+        if (csr[u].request) begin
+          if (csr_hang[u]) held = 1;
+          else countdown = $urandom_range(1, 4);
+          csr_address[u] <= csr[u].address;
+          csr_data[u] <= csr[u].write_data;
+          csr_strobe[u] <= csr[u].write_strobe;
+          csr_was_write[u] <= csr[u].write;
+          csr_requests[u] <= csr_requests[u] + 1;
+        end
+        if (countdown == 0) begin
+          csr[u].response <= 1'b1;
+          csr[u].error <= csr_address[u] == 8'hFF;
+          csr[u].read_data <= csr_was_write[u] ? 32'h0 : {8'(u), 16'h5A00, csr_address[u]};
+        end
+        if (countdown >= 0) countdown--;
+      end
+    end
+  end
+
+  // Downstream units: done and abort acknowledgement after a random delay
+  int unsigned unit_switches[NumUnits];
+  int unsigned unit_aborts[NumUnits];
+  bit hold_done[NumUnits];
+
+  for (genvar u = 0; u < NumUnits; u++) begin : g_unit
+    channel_t done_queue[$];
+    longint unsigned done_due[$];
+    channel_t ack_queue[$];
+    longint unsigned ack_due[$];
+    always @(posedge clk) begin
+      ctrl[u].done_valid <= 1'b0;
+      ctrl[u].abort_ack_valid <= 1'b0;
+      if (rst) begin
+        done_queue.delete();
+        done_due.delete();
+        ack_queue.delete();
+        ack_due.delete();
+      end else begin
+        if (ctrl[u].switch_valid) begin
+          done_queue.push_back(ctrl[u].switch_event.channel);
+          done_due.push_back(cycle + $urandom_range(1, 12));
+          unit_switches[u]++;
+        end
+        if (ctrl[u].abort_valid) begin
+          ack_queue.push_back(ctrl[u].abort_channel);
+          ack_due.push_back(cycle + $urandom_range(1, 12));
+          unit_aborts[u]++;
+        end
+        foreach (done_queue[i]) begin
+          if (done_due[i] <= cycle && !hold_done[u]) begin
+            ctrl[u].done_valid   <= 1'b1;
+            ctrl[u].done_channel <= done_queue[i];
+            done_queue.delete(i);
+            done_due.delete(i);
+            break;
+          end
+        end
+        foreach (ack_queue[i]) begin
+          if (ack_due[i] <= cycle) begin
+            ctrl[u].abort_ack_valid   <= 1'b1;
+            ctrl[u].abort_ack_channel <= ack_queue[i];
+            ack_queue.delete(i);
+            ack_due.delete(i);
+            break;
+          end
+        end
+      end
+    end
+
+    // Check that no abort ends while this unit still owes its acknowledgement
+    logic [NumChannels-1:0] aborting_q;
+
+    always @(posedge clk) begin
+      aborting_q <= rst ? '0 : dut.aborting;
+      if (!rst) begin
+        foreach (ack_queue[i]) begin
+          if (aborting_q[ack_queue[i]] && !dut.aborting[ack_queue[i]]) begin
+            bench.fail($sformatf("channel %0d: abort ended before unit %0d acknowledged it", ack_queue[i], u));
+          end
+        end
+      end
+    end
+  end
+
+  // Correlator stand-in: two slots per channel, dump boundaries, starts and aborts
+  logic [31:0] slots[NumChannels][2][PageWords];
+  int unsigned corr_generation[NumChannels];
+  int unsigned corr_task[NumChannels];
+  bit corr_running[NumChannels];
+  bit corr_armed[NumChannels];
+  arm_t corr_arm[NumChannels];
+  int corr_start_countdown[NumChannels];
+  int corr_abort_countdown[NumChannels];
+  int unsigned corr_epoch[NumChannels];
+  bit refuse_next_start[NumChannels];
+  bit retask_stops[NumChannels];
+  cfg_access_t cfg_log[$];
+  arm_t arm_log[$];
+  longint unsigned arm_cycle[$];
+  channel_t abort_log[$];
+  longint unsigned abort_cycle[$];
+  longint unsigned cfg_cycle[$];
+  switch_t switch_queue[$];
+  logic [31:0] stop_slot[NumChannels][PageWords];
+  bit stop_is_slave[NumChannels];
+  int unsigned restore_checks = 0;
+  switch_t abort_done_queue[$];
+  channel_t refuse_queue[$];
+
+  // Split the configuration bus to the three units as the core does
+  chp_regs_cfg_split cfg_split (
+      .bus (cfg),
+      .corr(corr_cfg),
+      .idu (idu_cfg),
+      .loop(loop_cfg)
+  );
+
+  // Stall the units. By default only the correlator stalls, at random. With +unit_stalls each unit
+  // stalls the way its design does: the correlator for one cycle after each copy it takes, the loop
+  // engine for its 20-word slot copy, which its jobs hold up while any channel runs, and the
+  // integration unit in random dump lookups.
+  logic corr_took_copy = 1'b0;
+  logic loop_took_copy = 1'b0;
+  int unsigned loop_busy = 0;
+
+  always @(posedge clk) begin
+    corr_took_copy <= corr_cfg.valid && corr_cfg.ready && corr_cfg.access.op == CfgCopy;
+    loop_took_copy <= loop_cfg.valid && loop_cfg.ready && loop_cfg.access.op == CfgCopy;
+  end
+
+  always @(negedge clk) begin
+    if (unit_stalls) begin
+      if (loop_took_copy) loop_busy = 21;
+      else if (loop_busy > 0 && !(dut.running != '0 && $urandom_range(3) == 0)) loop_busy--;
+      corr_cfg.ready <= !corr_took_copy;
+      idu_cfg.ready  <= $urandom_range(7) != 0;
+      loop_cfg.ready <= loop_busy == 0;
+    end else begin
+      corr_cfg.ready <= $urandom_range(99) < cfg_ready_percent;
+      idu_cfg.ready  <= 1'b1;
+      loop_cfg.ready <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    commit.switch_valid <= 1'b0;
+    commit.abort_done_valid <= 1'b0;
+    commit.refuse_valid <= 1'b0;
+    if (rst) begin
+      switch_queue.delete();
+      abort_done_queue.delete();
+      refuse_queue.delete();
+      for (int c = 0; c < NumChannels; c++) begin
+        corr_generation[c] = 0;
+        corr_task[c] = 0;
+        corr_running[c] = 0;
+        corr_armed[c] = 0;
+        corr_start_countdown[c] = -1;
+        corr_abort_countdown[c] = -1;
+        corr_epoch[c] = 0;
+      end
+    end else begin
+      // Apply configuration accesses and guard the active slot of a running channel
+      if (cfg.valid && cfg.ready) begin
+        automatic cfg_access_t a = cfg.access;
+        cfg_log.push_back(a);
+        cfg_cycle.push_back(cycle);
+        if (corr_running[a.channel] && a.slot == corr_generation[a.channel][0]) begin
+          bench.fail($sformatf("configuration access to the active slot of running channel %0d", a.channel
+               ));
+        end
+        if (a.op == CfgCopy) begin
+          slots[a.channel][a.slot] = slots[a.channel][!a.slot];
+        end else begin
+          slots[a.channel][a.slot][a.word] = a.data;
+        end
+      end
+
+      // Take arms
+      if (commit.arm_valid) begin
+        automatic arm_t a = commit.arm;
+        arm_log.push_back(a);
+        arm_cycle.push_back(cycle);
+        if (corr_armed[a.channel] || corr_start_countdown[a.channel] >= 0) begin
+          bench.fail($sformatf("channel %0d armed twice", a.channel));
+        end
+        if (a.kind == ArmStart) begin
+          if (refuse_next_start[a.channel]) begin
+            refuse_next_start[a.channel] = 0;
+            refuse_queue.push_back(a.channel);
+          end else begin
+            corr_start_countdown[a.channel] = $urandom_range(5, 40);
+          end
+        end else begin
+          corr_armed[a.channel] = 1;
+          corr_arm[a.channel]   = a;
+        end
+      end
+
+      // Take aborts
+      if (commit.abort_valid) begin
+        abort_log.push_back(commit.abort_channel);
+        abort_cycle.push_back(cycle);
+        corr_abort_countdown[commit.abort_channel] = $urandom_range(10, 30);
+      end
+
+      for (int c = 0; c < NumChannels; c++) begin
+        // Start at the start sample
+        if (corr_start_countdown[c] == 0) begin
+          corr_generation[c] = (corr_generation[c] + 1) % 256;
+          corr_task[c] = (corr_task[c] + 1) % 256;
+          corr_running[c] = 1;
+          switch_queue.push_back('{channel_t'(c), generation_t'(corr_generation[c]),
+                                 task_num_t'(corr_task[c]), 1'b1});
+        end
+        if (corr_start_countdown[c] >= 0) corr_start_countdown[c]--;
+
+        // Switch at a dump boundary, held to an NH20 boundary when asked
+        if (corr_running[c] && (cycle + longint'(c) * 5) % BoundaryPeriod == 0) begin
+          if (corr_armed[c] && (!corr_arm[c].nh20_hold || corr_epoch[c] % 20 == 19)) begin
+            corr_armed[c] = 0;
+            corr_generation[c] = (corr_generation[c] + 1) % 256;
+            if (corr_arm[c].kind == ArmRetask) corr_task[c] = (corr_task[c] + 1) % 256;
+            if (corr_arm[c].kind == ArmRetask && retask_stops[c]) corr_running[c] = 0;
+            switch_queue.push_back('{channel_t'(c), generation_t'(corr_generation[c]),
+                                   task_num_t'(corr_task[c]),
+                                   corr_arm[c].kind == ArmRetask && !retask_stops[c]});
+          end
+          corr_epoch[c]++;
+        end
+
+        // Abort at the next tick, keeping the slot the channel stops on
+        if (corr_abort_countdown[c] == 0) begin
+          stop_slot[c] = slots[c][corr_generation[c]%2];
+          stop_is_slave[c] = dut.slave[c];
+          corr_armed[c] = 0;
+          corr_start_countdown[c] = -1;
+          corr_running[c] = 0;
+          corr_generation[c] = (corr_generation[c] + 1) % 256;
+          corr_task[c] = (corr_task[c] + 1) % 256;
+          abort_done_queue.push_back('{channel_t'(c), generation_t'(corr_generation[c]),
+                                     task_num_t'(corr_task[c]), 1'b0});
+        end
+        if (corr_abort_countdown[c] >= 0) corr_abort_countdown[c]--;
+      end
+
+      // Report one event of each kind per cycle
+      if (switch_queue.size() != 0) begin
+        commit.switch_valid <= 1'b1;
+        commit.switch_event <= switch_queue.pop_front();
+      end
+      if (abort_done_queue.size() != 0) begin
+        commit.abort_done_valid <= 1'b1;
+        commit.abort_done <= abort_done_queue.pop_front();
+      end
+      if (refuse_queue.size() != 0) begin
+        commit.refuse_valid   <= 1'b1;
+        commit.refuse_channel <= refuse_queue.pop_front();
+      end
+    end
+  end
+
+  // Cycles in which a write response first goes valid
+  longint unsigned b_rise_cycle[$];
+  logic b_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      b_seen <= 1'b0;
+    end else begin
+      b_seen <= bvalid && !bready;
+      if (bvalid && !b_seen) b_rise_cycle.push_back(cycle);
+    end
+  end
+
+  // Check that the slot an abort leaves active holds the configuration the channel stopped on
+  logic [NumChannels-1:0] aborting_before = '0;
+
+  always @(posedge clk) begin
+    aborting_before <= rst ? '0 : dut.aborting;
+    if (!rst) begin
+      for (int c = 0; c < NumChannels; c++) begin
+        if (aborting_before[c] && !dut.aborting[c] && !stop_is_slave[c]) begin
+          checks++;
+          restore_checks++;
+          for (int w = 0; w < PageWords; w++) begin
+            if (slots[c][corr_generation[c]%2][w] !== stop_slot[c][w]) begin
+              bench.fail($sformatf("channel %0d: word %0d of the slot left active by the abort is 0x%08h, stopped on 0x%08h",
+                             c, w, slots[c][corr_generation[c]%2][w], stop_slot[c][w]));
+              break;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  class regs_bench;
+
+  // Report helpers
+  function automatic void fail(string message);
+    errors++;
+    $display("[%0d] ERROR %s", cycle, message);
+  endfunction
+
+  function automatic void check_equal(string what, logic [31:0] seen, logic [31:0] expected);
+    checks++;
+    if (seen !== expected)
+      fail($sformatf("%s: seen 0x%08h, expected 0x%08h", what, seen, expected));
+  endfunction
 
   // Host channels, each driven at the falling edge and taken at the next rising edge
   task automatic drive_aw(logic [15:0] address, int unsigned delay);
@@ -253,9 +586,6 @@ module tb_regs
     return RegChannelStatusBase + 16'(channel * 4);
   endfunction
 
-  // Host view of the shadow pages
-  logic [31:0] page_model[NumChannels][PageWords];
-
   function automatic void reset_page_model();
     for (int unsigned c = 0; c < NumChannels; c++) begin
       for (int unsigned w = 0; w < PageWords; w++)
@@ -267,329 +597,6 @@ module tb_regs
     write_ok(page_address(channel, word), data);
     page_model[channel][word] = data;
   endtask
-
-  // Unit register windows: answer after a few cycles, SLVERR at word 0xFF. A hung window keeps its
-  // request and answers it once released.
-  logic [7:0] csr_address[NumWindows];
-  logic [31:0] csr_data[NumWindows];
-  logic [3:0] csr_strobe[NumWindows];
-  logic csr_was_write[NumWindows];
-  int unsigned csr_requests[NumWindows];
-  bit csr_interrupt[NumWindows];
-  bit csr_hang[NumWindows];
-
-  for (genvar u = 0; u < NumWindows; u++) begin : g_window
-    int countdown = -1;
-    bit held = 0;
-    always @(posedge clk) begin
-      csr[u].response  <= 1'b0;
-      csr[u].interrupt <= csr_interrupt[u];
-      if (rst) begin
-        countdown = -1;
-        held = 0;
-        csr[u].error <= 1'b0;
-        csr[u].read_data <= '0;
-      end else begin
-        if (held && !csr_hang[u]) begin
-          held = 0;
-          countdown = 0;
-        end
-        if (csr[u].request) begin
-          if (csr_hang[u]) held = 1;
-          else countdown = $urandom_range(1, 4);
-          csr_address[u] <= csr[u].address;
-          csr_data[u] <= csr[u].write_data;
-          csr_strobe[u] <= csr[u].write_strobe;
-          csr_was_write[u] <= csr[u].write;
-          csr_requests[u] <= csr_requests[u] + 1;
-        end
-        if (countdown == 0) begin
-          csr[u].response <= 1'b1;
-          csr[u].error <= csr_address[u] == 8'hFF;
-          csr[u].read_data <= csr_was_write[u] ? 32'h0 : {8'(u), 16'h5A00, csr_address[u]};
-        end
-        if (countdown >= 0) countdown--;
-      end
-    end
-  end
-
-  // Downstream units: done and abort acknowledgement after a random delay
-  int unsigned unit_switches[NumUnits];
-  int unsigned unit_aborts[NumUnits];
-  bit hold_done[NumUnits];
-
-  for (genvar u = 0; u < NumUnits; u++) begin : g_unit
-    channel_t done_queue[$];
-    longint unsigned done_due[$];
-    channel_t ack_queue[$];
-    longint unsigned ack_due[$];
-    always @(posedge clk) begin
-      ctrl[u].done_valid <= 1'b0;
-      ctrl[u].abort_ack_valid <= 1'b0;
-      if (rst) begin
-        done_queue.delete();
-        done_due.delete();
-        ack_queue.delete();
-        ack_due.delete();
-      end else begin
-        if (ctrl[u].switch_valid) begin
-          done_queue.push_back(ctrl[u].switch_event.channel);
-          done_due.push_back(cycle + $urandom_range(1, 12));
-          unit_switches[u]++;
-        end
-        if (ctrl[u].abort_valid) begin
-          ack_queue.push_back(ctrl[u].abort_channel);
-          ack_due.push_back(cycle + $urandom_range(1, 12));
-          unit_aborts[u]++;
-        end
-        foreach (done_queue[i]) begin
-          if (done_due[i] <= cycle && !hold_done[u]) begin
-            ctrl[u].done_valid   <= 1'b1;
-            ctrl[u].done_channel <= done_queue[i];
-            done_queue.delete(i);
-            done_due.delete(i);
-            break;
-          end
-        end
-        foreach (ack_queue[i]) begin
-          if (ack_due[i] <= cycle) begin
-            ctrl[u].abort_ack_valid   <= 1'b1;
-            ctrl[u].abort_ack_channel <= ack_queue[i];
-            ack_queue.delete(i);
-            ack_due.delete(i);
-            break;
-          end
-        end
-      end
-    end
-
-    // Check that no abort ends while this unit still owes its acknowledgement
-    logic [NumChannels-1:0] aborting_q;
-
-    always @(posedge clk) begin
-      aborting_q <= rst ? '0 : dut.aborting;
-      if (!rst) begin
-        foreach (ack_queue[i]) begin
-          if (aborting_q[ack_queue[i]] && !dut.aborting[ack_queue[i]]) begin
-            fail($sformatf("channel %0d: abort ended before unit %0d acknowledged it", ack_queue[i], u));
-          end
-        end
-      end
-    end
-  end
-
-  // Correlator stand-in: two slots per channel, dump boundaries, starts and aborts
-  logic [31:0] slots[NumChannels][2][PageWords];
-  int unsigned corr_generation[NumChannels];
-  int unsigned corr_task[NumChannels];
-  bit corr_running[NumChannels];
-  bit corr_armed[NumChannels];
-  arm_t corr_arm[NumChannels];
-  int corr_start_countdown[NumChannels];
-  int corr_abort_countdown[NumChannels];
-  int unsigned corr_epoch[NumChannels];
-  bit refuse_next_start[NumChannels];
-  bit retask_stops[NumChannels];
-  cfg_access_t cfg_log[$];
-  arm_t arm_log[$];
-  longint unsigned arm_cycle[$];
-  channel_t abort_log[$];
-  longint unsigned abort_cycle[$];
-  longint unsigned cfg_cycle[$];
-  switch_t switch_queue[$];
-  logic [31:0] stop_slot[NumChannels][PageWords];
-  bit stop_is_slave[NumChannels];
-  int unsigned restore_checks = 0;
-  switch_t abort_done_queue[$];
-  channel_t refuse_queue[$];
-
-  // Split the configuration bus to the three units as the core does
-  chp_regs_cfg_split cfg_split (
-      .bus (cfg),
-      .corr(corr_cfg),
-      .idu (idu_cfg),
-      .loop(loop_cfg)
-  );
-
-  // Stall the units. By default only the correlator stalls, at random. With +unit_stalls each unit
-  // stalls the way its design does: the correlator for one cycle after each copy it takes, the loop
-  // engine for its 20-word slot copy, which its jobs hold up while any channel runs, and the
-  // integration unit in random dump lookups.
-  logic corr_took_copy = 1'b0;
-  logic loop_took_copy = 1'b0;
-  int unsigned loop_busy = 0;
-
-  always @(posedge clk) begin
-    corr_took_copy <= corr_cfg.valid && corr_cfg.ready && corr_cfg.access.op == CfgCopy;
-    loop_took_copy <= loop_cfg.valid && loop_cfg.ready && loop_cfg.access.op == CfgCopy;
-  end
-
-  always @(negedge clk) begin
-    if (unit_stalls) begin
-      if (loop_took_copy) loop_busy = 21;
-      else if (loop_busy > 0 && !(dut.running != '0 && $urandom_range(3) == 0)) loop_busy--;
-      corr_cfg.ready <= !corr_took_copy;
-      idu_cfg.ready  <= $urandom_range(7) != 0;
-      loop_cfg.ready <= loop_busy == 0;
-    end else begin
-      corr_cfg.ready <= $urandom_range(99) < cfg_ready_percent;
-      idu_cfg.ready  <= 1'b1;
-      loop_cfg.ready <= 1'b1;
-    end
-  end
-
-  always @(posedge clk) begin
-    commit.switch_valid <= 1'b0;
-    commit.abort_done_valid <= 1'b0;
-    commit.refuse_valid <= 1'b0;
-    if (rst) begin
-      switch_queue.delete();
-      abort_done_queue.delete();
-      refuse_queue.delete();
-      for (int c = 0; c < NumChannels; c++) begin
-        corr_generation[c] = 0;
-        corr_task[c] = 0;
-        corr_running[c] = 0;
-        corr_armed[c] = 0;
-        corr_start_countdown[c] = -1;
-        corr_abort_countdown[c] = -1;
-        corr_epoch[c] = 0;
-      end
-    end else begin
-      // Apply configuration accesses and guard the active slot of a running channel
-      if (cfg.valid && cfg.ready) begin
-        automatic cfg_access_t a = cfg.access;
-        cfg_log.push_back(a);
-        cfg_cycle.push_back(cycle);
-        if (corr_running[a.channel] && a.slot == corr_generation[a.channel][0]) begin
-          fail($sformatf("configuration access to the active slot of running channel %0d", a.channel
-               ));
-        end
-        if (a.op == CfgCopy) begin
-          slots[a.channel][a.slot] = slots[a.channel][!a.slot];
-        end else begin
-          slots[a.channel][a.slot][a.word] = a.data;
-        end
-      end
-
-      // Take arms
-      if (commit.arm_valid) begin
-        automatic arm_t a = commit.arm;
-        arm_log.push_back(a);
-        arm_cycle.push_back(cycle);
-        if (corr_armed[a.channel] || corr_start_countdown[a.channel] >= 0) begin
-          fail($sformatf("channel %0d armed twice", a.channel));
-        end
-        if (a.kind == ArmStart) begin
-          if (refuse_next_start[a.channel]) begin
-            refuse_next_start[a.channel] = 0;
-            refuse_queue.push_back(a.channel);
-          end else begin
-            corr_start_countdown[a.channel] = $urandom_range(5, 40);
-          end
-        end else begin
-          corr_armed[a.channel] = 1;
-          corr_arm[a.channel]   = a;
-        end
-      end
-
-      // Take aborts
-      if (commit.abort_valid) begin
-        abort_log.push_back(commit.abort_channel);
-        abort_cycle.push_back(cycle);
-        corr_abort_countdown[commit.abort_channel] = $urandom_range(10, 30);
-      end
-
-      for (int c = 0; c < NumChannels; c++) begin
-        // Start at the start sample
-        if (corr_start_countdown[c] == 0) begin
-          corr_generation[c] = (corr_generation[c] + 1) % 256;
-          corr_task[c] = (corr_task[c] + 1) % 256;
-          corr_running[c] = 1;
-          switch_queue.push_back('{channel_t'(c), generation_t'(corr_generation[c]),
-                                 task_num_t'(corr_task[c]), 1'b1});
-        end
-        if (corr_start_countdown[c] >= 0) corr_start_countdown[c]--;
-
-        // Switch at a dump boundary, held to an NH20 boundary when asked
-        if (corr_running[c] && (cycle + longint'(c) * 5) % BoundaryPeriod == 0) begin
-          if (corr_armed[c] && (!corr_arm[c].nh20_hold || corr_epoch[c] % 20 == 19)) begin
-            corr_armed[c] = 0;
-            corr_generation[c] = (corr_generation[c] + 1) % 256;
-            if (corr_arm[c].kind == ArmRetask) corr_task[c] = (corr_task[c] + 1) % 256;
-            if (corr_arm[c].kind == ArmRetask && retask_stops[c]) corr_running[c] = 0;
-            switch_queue.push_back('{channel_t'(c), generation_t'(corr_generation[c]),
-                                   task_num_t'(corr_task[c]),
-                                   corr_arm[c].kind == ArmRetask && !retask_stops[c]});
-          end
-          corr_epoch[c]++;
-        end
-
-        // Abort at the next tick, keeping the slot the channel stops on
-        if (corr_abort_countdown[c] == 0) begin
-          stop_slot[c] = slots[c][corr_generation[c]%2];
-          stop_is_slave[c] = dut.slave[c];
-          corr_armed[c] = 0;
-          corr_start_countdown[c] = -1;
-          corr_running[c] = 0;
-          corr_generation[c] = (corr_generation[c] + 1) % 256;
-          corr_task[c] = (corr_task[c] + 1) % 256;
-          abort_done_queue.push_back('{channel_t'(c), generation_t'(corr_generation[c]),
-                                     task_num_t'(corr_task[c]), 1'b0});
-        end
-        if (corr_abort_countdown[c] >= 0) corr_abort_countdown[c]--;
-      end
-
-      // Report one event of each kind per cycle
-      if (switch_queue.size() != 0) begin
-        commit.switch_valid <= 1'b1;
-        commit.switch_event <= switch_queue.pop_front();
-      end
-      if (abort_done_queue.size() != 0) begin
-        commit.abort_done_valid <= 1'b1;
-        commit.abort_done <= abort_done_queue.pop_front();
-      end
-      if (refuse_queue.size() != 0) begin
-        commit.refuse_valid   <= 1'b1;
-        commit.refuse_channel <= refuse_queue.pop_front();
-      end
-    end
-  end
-
-  // Cycles in which a write response first goes valid
-  longint unsigned b_rise_cycle[$];
-  logic b_seen = 1'b0;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      b_seen <= 1'b0;
-    end else begin
-      b_seen <= bvalid && !bready;
-      if (bvalid && !b_seen) b_rise_cycle.push_back(cycle);
-    end
-  end
-
-  // Check that the slot an abort leaves active holds the configuration the channel stopped on
-  logic [NumChannels-1:0] aborting_before = '0;
-
-  always @(posedge clk) begin
-    aborting_before <= rst ? '0 : dut.aborting;
-    if (!rst) begin
-      for (int c = 0; c < NumChannels; c++) begin
-        if (aborting_before[c] && !dut.aborting[c] && !stop_is_slave[c]) begin
-          checks++;
-          restore_checks++;
-          for (int w = 0; w < PageWords; w++) begin
-            if (slots[c][corr_generation[c]%2][w] !== stop_slot[c][w]) begin
-              fail($sformatf("channel %0d: word %0d of the slot left active by the abort is 0x%08h, stopped on 0x%08h",
-                             c, w, slots[c][corr_generation[c]%2][w], stop_slot[c][w]));
-              break;
-            end
-          end
-        end
-      end
-    end
-  end
 
   // Sequencer port
   task automatic seq_commit(int unsigned channel, group_mask_t groups,
@@ -717,6 +724,8 @@ module tb_regs
   // Tests
   `include "tb_regs_tests.svh"
 
+  endclass
+
   initial begin
     for (int u = 0; u < NumWindows; u++) begin
       csr_interrupt[u] = 0;
@@ -740,8 +749,8 @@ module tb_regs
     unit_stalls = $test$plusargs("unit_stalls");
     $display("tb_regs: test %s, ready %0d%%, configuration bus ready %0d%%%s", test_name,
              ready_percent, cfg_ready_percent, unit_stalls ? ", unit stalls" : "");
-    hardware_reset($urandom_range(2, 9));
-    run_test(test_name);
+    bench.hardware_reset($urandom_range(2, 9));
+    bench.run_test(test_name);
     repeat (20) @(negedge clk);
     $display("tb_regs: %0d checks, %0d errors", checks, errors);
     if (errors == 0 && checks > 0) begin
