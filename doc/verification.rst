@@ -1404,6 +1404,10 @@ folder) on the shared 8-core machine while other builds and layout runs kept its
      - 813
      - 80
      - tasks and functions in a class
+   * - ``tb_regs``, ``tb_regs_single``
+     - 126, 91
+     - 71, 39
+     - tasks and functions in a class
    * - The ten ``tb_loop`` tests of ``make test``, by the simulator's own CPU figure
      - 171
      - 15
@@ -1416,10 +1420,15 @@ folder) on the shared 8-core machine while other builds and layout runs kept its
 ``tb_regs`` and ``tb_regs_single`` must stay two builds. The register file's ``NumAntennas`` changes its
 RTL (the pair registers and the antenna fields exist only in the dual build), and Verilator compiles each
 parameter set as a module of its own, so one binary holding both would compile the testbench twice as
-well. Most of either build is the testbench, not the register file. Verilator inlines every task of
-``dv/regs/tb_regs_tests.svh`` into one coroutine of 92,000 lines (a 6.9 MB C++ file), and it refuses to
-keep a task out of line when the task touches module signals (``IMPURE``) or when a control file asks
-for it. ``-O0`` keeps that file cheap, and their 23 tests still take only a few seconds each.
+well. Most of either build is the testbench, not the register file. Its tasks used to become one
+coroutine of 92,000 lines (a 6.9 MB C++ file) for the reason given below for ``tb_loop``, and they now
+sit in a class too (``regs_bench``). Both builds stay at ``-O0``, because ``tb_regs`` then costs 71 s
+against 120 s at ``-O1``, and their 23 tests still take a few seconds each. The response-ready
+process of the testbench draws its random numbers at the same falling edges as the test tasks, whose
+event controls are now resumed by Verilator's dynamic scheduler in another order. 13 of the 23 tests
+therefore draw a different random sequence from the same seed. All of them pass, seven with the same
+number of checks, and the random stress and AXI tests with between 14 % fewer (``regs_single_stress``,
+1,252 against 1,456) and 21 % more checks (``regs_stress``, 1,589 against 1,313).
 
 Verilator inlines a module task into every caller, and it refuses to keep a task out of line when the
 task touches module signals (``IMPURE``) or when a control file asks for it. The test tasks of
@@ -1432,11 +1441,12 @@ task added to the testbench goes into the class, and a process calls it through 
 ``--inline-mult 0``, ``-fno-inline``, ``--output-split-cfuncs 2000`` and ``--output-split 2000`` each left
 the coroutine at 199,670 lines or more, because a coroutine is never split, so none of them is used.
 
-The ``tb_loop`` build in the table above was measured before and after the change with a private
-empty cache, with the test figures read from each test's own CPU line. The tests run about ten times
-faster (``loop_jitter`` 276 s against 26 s), and the cause was not examined further. Event controls
-inside class methods are resumed by Verilator's dynamic scheduler, which can order them differently
-from module processes waiting on the same edge, but every ``tb_loop`` test prints exactly the lines it
+The builds of ``tb_loop``, ``tb_regs`` and ``tb_regs_single`` in the table above were measured one after
+the other before and after the change, each time with one private empty cache, and the test figures
+were read from each test's own CPU line. The ``tb_loop`` tests run about ten times faster
+(``loop_jitter`` 276 s against 26 s), and the cause was not examined further. Event controls inside
+class methods are resumed by Verilator's dynamic scheduler, which can order them differently from
+module processes waiting on the same edge, but every ``tb_loop`` test prints exactly the lines it
 printed before, because the module processes that draw random numbers have no timing control. The
 testbench stays at ``-O1`` with line points, because without its data the loop unit falls below 90 %.
 
