@@ -331,10 +331,14 @@ Known weaknesses:
   table, whose rows are never rewritten.
 - Verilator starts a register that directly drives a submodule's output port at zero whatever the
   seed (195 such variables in `tb_cascade_small`), so random initial state does not reach them.
-- `tb_loop` is the costliest build (857 CPU seconds with line points from an empty cache on the
-  shared machine) because Verilator inlines its test tasks into one coroutine of 196,000 lines, and
-  `tb_regs` and `tb_regs_single` pay the same way on a smaller scale. Cutting that needs a restructured
-  testbench, which was not tried.
+- `tb_loop`, `tb_regs` and `tb_regs_single` keep their test tasks in a class inside the module,
+  because Verilator copies a module task into every caller and had turned each testbench into one
+  coroutine of up to 201,000 lines. From an empty cache `tb_loop` now builds in 80 CPU seconds with
+  line points instead of 813, and `tb_regs` and `tb_regs_single` in 71 and 39 instead of 126 and 91
+  (`doc/verification.rst`, Build and mutant cost). Verilator resumes event controls inside class
+  methods with its dynamic scheduler, so 13 of the 23 register-file tests draw a different random
+  sequence from their seeds than before, with between 14 % fewer and 21 % more checks, while every
+  `tb_loop` test prints exactly what it printed before.
 - The line ranges that exclude the RAM wrappers' `select_macro` functions in
   `dv/coverage/coverage.vlt` are not checked against the function, so an edit of a wrapper can move
   them.
