@@ -63,6 +63,12 @@ export TNS_END_PERCENT = 100
 export CORE_UTILIZATION = 35
 export PLACE_DENSITY = 0.60
 export MACRO_PLACE_HALO = 20 20
+
+# Give the FEC unit's RAM tiles wider channels, because at a 20 um halo the global router found
+# no horizontal track left beside its stacked survivor tiles
+ifeq ($(UNIT),chp_fec)
+  export MACRO_PLACE_HALO = 40 40
+endif
 export PDN_TCL = $(SYN_DIR)/pdn.tcl
 
 # Fill without decap cells, which break rule M1.b in the PDK's DRC deck
