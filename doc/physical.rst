@@ -513,7 +513,10 @@ The control outputs are the AXI4-Lite ``awready``, ``wready``, ``bvalid``, ``arr
 ``rvalid``, the AXI4 ``awvalid``, ``wvalid``, ``bready``, ``arvalid`` and ``rready``, ``irq``,
 ``pps`` and ``ant0_gain``. The SRAM models start from random contents, not from unknown values.
 
-The netlist was synthesized once, at commit 92f1bef, and the two simulations gave:
+The netlist was synthesized again at commit ab32423, and ``make netlist`` passed both checks. The
+whole target took 67 min 37 s of wall time and 3,875 CPU seconds on the shared machine: 26 min for
+the synthesis, 3 min for the Icarus run, 3 min for flattening and 36 min for the Verilator build,
+which allocated 6.5 GB and spent 27 min compiling 287 C++ files with two jobs.
 
 .. list-table:: Netlist simulation of ``chp_l5_top`` with one slice (``make netlist``)
    :header-rows: 1
@@ -524,12 +527,11 @@ The netlist was synthesized once, at commit 92f1bef, and the two simulations gav
      - Passed. Every control output was known at each of the 400 cycles after reset. At the end
        of reset the outputs were all low except ``m_axi_rready`` (high, the read channel is
        unused) and ``ant0_gain`` (``100``, the middle gain code). The SRAM models reported an
-       unknown enable or address at the first three clock edges only, before the synchronized
-       reset had reached the flops that drive them.
+       unknown enable or address at the first three clock edges only (72 macros at each), before
+       the synchronized reset had reached the flops that drive them.
    * - ``top_regs_reset``, Verilator
-     - No result. The Verilator build of the flattened netlist (75 MB of Verilog) was stopped
-       after 11 minutes in Verilator's front end, at 6.4 GB and still growing, to keep memory free
-       on the shared machine
+     - Passed. 271 register accesses were checked against the register model, in 27 µs of
+       simulated time and 2 s of wall time.
 
 The netlist has no internal interfaces, so ``tb_netlist_top`` is the harness of
 ``tb_top_single`` without the monitors that watch the core's interfaces, and it runs only tests
@@ -784,7 +786,7 @@ the pair logic. The area of the dual build is 48,355,302 µm², macros included.
 One-slice build
 ~~~~~~~~~~~~~~~
 
-The netlist that ``make netlist`` simulates (``chp_l5_top`` with one slice, commit 92f1bef) was
+The netlist that ``make netlist`` synthesized at commit 92f1bef (``chp_l5_top`` with one slice) was
 also read by ``syn/synth_report.tcl`` through the flow's ``run`` target. The acquisition engine,
 the front end, the time base and the snapshot memory have the same parameters at both sizes, so
 their figures here are those of the full build on this tree. The correlator has one slice, and the
@@ -1292,8 +1294,6 @@ What was not run
   results).
 - ``make synth`` of the single build was not run again on this tree. Its figures above are those of
   the second run on the earlier tree.
-- ``top_regs_reset`` on the netlist had no result, because its Verilator build was stopped before
-  it finished.
 - ``make synth_unit`` of the IDU and the acquisition engine was run on commit ab32423 only, and
   no timing was reported for either. The splits by instance of the one-slice run and the dual
   build's run come from earlier trees and were not run again. Of the IDU's submodules, only

@@ -205,6 +205,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | Standard cells of one correlator slice | about 20,000 | 36,307 | `make synth_unit UNIT=chp_corr_slice` |
 | Standard cells of `chp_regs` at full size | 15,000 | 24,878 | `make synth_unit UNIT=chp_regs` |
 | Standard cells of `chp_seq` at full size | 15,000 | 15,511 (14,642 before the records after an abort) | `make synth_unit UNIT=chp_seq` |
+| Synthesized netlist of the one-slice top: control outputs after reset from unknown values (Icarus), and `top_regs_reset` (Verilator) | every control output known; test passes | every control output known for 400 cycles; 271 accesses checked, passes | `make netlist` |
 | Layout of `chp_timebase` at full size: routed, router DRC, setup and hold at the slow and fast corners | all nets routed, no violation, no negative slack | 9,270 cells, 0 unrouted, 0 violations, setup +0.642 ns slow and +1.588 ns fast, hold +0.339 ns slow and +0.194 ns fast | `make pnr_unit UNIT=chp_timebase` |
 | Layout of `chp_fe` at full size: routed, router DRC, setup and hold at the slow and fast corners | all nets routed, no violation, no negative slack | 8,315 cells, 0 unrouted, 0 violations, setup +0.611 ns slow and +1.918 ns fast, hold +0.455 ns slow and +0.180 ns fast | `make pnr_unit UNIT=chp_fe` |
 
@@ -251,9 +252,6 @@ Targets missed:
   ports through hold delay cells and into its SRAM macros (`doc/physical.rst`). The other units
   have not completed the flow, so the layout checks of the requirements are unmet. The IDU's own
   logic (5,643 cells) and the paths between its submodules are not covered by any layout run.
-- The top-level test on the synthesized netlist (`make netlist`, `top_regs_reset` in Verilator) has
-  no result: the Verilator build of the flattened one-slice netlist was stopped at 6.4 GB. The reset
-  check of the same netlist in Icarus passes.
 - The CI run costs 9,852 CPU seconds against 9,000 and took 43 minutes of wall time on eight
   shared cores against 30, after the split into `make test` and `make regress` and cheaper builds
   and mutant runs (see the test section). It was not run on two cores. The builds are nearly half of
