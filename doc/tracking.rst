@@ -1011,12 +1011,17 @@ is offered about 33 cycles after its dump was taken, and a symbol about 8 cycles
 Shared datapath
 ---------------
 
-Because the unit takes at most one dump every 32 cycles, its arithmetic is built once and stepped
-on a fixed schedule. The integration window of a dump adds the wiped dump into the channel's sums and
-squares the C/N0 input in window cycles 5 and 6. The discriminator job of the dump starts in window
-cycle 9 and lasts 49 cycles, so two jobs overlap at most. Each step of a job (normalization, product
-sums, filters, logarithms and the C/N0 level) has one datapath that serves whichever job has reached
-that step, because two jobs started at least 32 cycles apart never reach the same step together.
+Because the unit takes at most one dump every 32 cycles, its arithmetic is built once and stepped on
+a fixed schedule. The integration window of a dump squares the C/N0 input in window cycles 5 and 6
+and adds the wiped dump into the channel's sums in cycles 5 to 8. Each component of the early,
+prompt and late sums has one adder, which forms the segment sum in cycle 5, adds the decided segment
+to the interval sum in cycle 6 and the pilot dump in cycle 7. A seventh adder forms the symbol sum
+in cycle 5, where the soft symbol reads it in cycle 6, and the two block sums in cycles 6 and 7. The
+block power takes one square in cycle 7 and the other in cycle 8. Every sum is final in cycle 9,
+when the state is written back. The discriminator job of the dump starts in window cycle 9 and lasts
+49 cycles, so two jobs overlap at most. Each step of a job (normalization, product sums, filters,
+logarithms and the C/N0 level) has one datapath that serves whichever job has reached that step,
+because two jobs started at least 32 cycles apart never reach the same step together.
 
 .. list-table::
    :header-rows: 1
@@ -1026,6 +1031,10 @@ that step, because two jobs started at least 32 cycles apart never reach the sam
    * - Multiplier, 29 by 29 bits, two stages
      - C/N0 squares of the window, and the block power and prompt products of the job (window
        cycles 9 to 14 of its own dump)
+   * - Adders, six of 36 bits and one of 33 bits
+     - Segment, interval, symbol and block sums of the window (window cycles 5 to 7)
+   * - Adder, 62 bits
+     - Block power of the window (window cycles 7 and 8)
    * - Multiplier, 18 by 16 bits, two stages
      - C/N0 scale and dot-product scale of the job
    * - Normalizer and CORDIC, one operation per cycle
@@ -1050,9 +1059,8 @@ in the cycles of the C/N0 squares.
      - 23
      - 40,000
 
-The unit is over its budget, because the CORDIC still has one iteration per pipeline stage and the
-integration window still adds the interval and segment sums in parallel. Both could be stepped over
-the 32 cycles of a window in a further rebuild.
+The unit is over its budget. The CORDIC still has one iteration per pipeline stage and could be
+stepped over the 32 cycles of a window in a further rebuild.
 
 Structure
 ---------
