@@ -1054,8 +1054,8 @@ in the cycles of the C/N0 squares.
      - Flops
      - Macros
      - Budget (cells)
-   * - 103,531
-     - 13,171
+   * - 98,201
+     - 13,133
      - 23
      - 40,000
 
