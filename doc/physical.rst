@@ -325,11 +325,11 @@ of their module (``chp_ram_1p`` and ``chp_idu_multiply``), so they are named wit
      - 0
    * - ``chp_idu_sums``
      - ``sums``
-     - 16,544
+     - 8,419
      - 0
    * - ``chp_idu_discriminate``
      - ``discriminate``
-     - 42,743
+     - 43,179
      - 3
 
 To lay out one of them, or to pick up a run that stopped, name it as the unit, for example:
@@ -359,10 +359,10 @@ alone than inside the IDU.
      - +3.23
      - From the job timer into the block ratio of the lock detectors
    * - ``chp_idu_sums``
-     - 16,141
-     - 16,544
-     - +1.59
-     - From the input ``decide`` into the integration state
+     - 8,572
+     - 8,419
+     - +2.01
+     - From the input ``sum`` into the integration state
    * - ``chp_idu_multiply.shared_multiply``
      - 7,643
      - 7,643
@@ -1111,6 +1111,13 @@ whole target, measured with ``time``.
      - 23
      - 7 min 41 s
      - 445
+   * - ``chp_idu`` with shared sum adders
+     - 98,201
+     - 40,000
+     - 13,133
+     - 23
+     - 7 min 22 s (synthesis step)
+     - 391 (synthesis step)
    * - ``chp_acq``
      - 173,175
      - 60,000
@@ -1119,7 +1126,9 @@ whole target, measured with ``time``.
      - 9 min 20 s
      - 439
 
-The IDU table gives every line of the report's split by module.
+The second IDU run came after the integration sums began to share their adders, which took their
+cells from 16,544 to 8,419 (:doc:`tracking`, Shared datapath). The IDU table gives every line of the
+report's split by module from that run.
 Cells are the standard cells of the instance and those below it, and own cells leave out the
 instances listed below it.
 
@@ -1128,15 +1137,15 @@ instances listed below it.
    ======================================  ========================  ==========  ==========  ========  =======
    Instance                                Module                    Cells       Own cells   Flops     Macros
    ======================================  ========================  ==========  ==========  ========  =======
-   Whole unit                              ``chp_idu``               105,872     5,643       13,191    23
-   ``discriminate``                        ``chp_idu_discriminate``  42,743      9,548       4,418     3
-   ``discriminate/cordic``                 ``chp_idu_cordic``        13,865      13,865      1,264     0
+   Whole unit                              ``chp_idu``               98,201      5,661       13,133    23
+   ``discriminate``                        ``chp_idu_discriminate``  43,179      9,548       4,418     3
+   ``discriminate/cordic``                 ``chp_idu_cordic``        14,301      14,301      1,264     0
    ``discriminate/lock``                   ``chp_idu_lock``          9,034       6,154       274       0
    ``discriminate/lock/scale_multiply``    ``chp_idu_multiply``      2,880       2,880       87        0
    ``discriminate/operands``               ``chp_idu_operands``      8,195       8,195       638       0
    ``discriminate/normalize``              ``chp_idu_normalize``     2,094       2,094       211       0
    ``discriminate/track_ram``              ``chp_ram_2p``            7           7           0         3
-   ``sums``                                ``chp_idu_sums``          16,544      16,544      703       0
+   ``sums``                                ``chp_idu_sums``          8,419       8,419       645       0
    ``shared_multiply``                     ``chp_idu_multiply``      7,643       7,643       146       0
    ``outputs``                             ``chp_idu_outputs``       7,435       179         2,968     0
    ``outputs/packet_queue``                ``chp_idu_queue``         5,083       5,083       2,099     0
@@ -1155,11 +1164,11 @@ instances listed below it.
    ``state_ram``                           ``chp_ram_1p``            34          34          0         11
    ======================================  ========================  ==========  ==========  ========  =======
 
-The IDU is 2.6 times its budget. Its shared datapath (``discriminate``, ``sums``,
-``shared_multiply`` and ``wipe_off``) takes 72,630 of the 105,872 cells. The CORDIC is the largest
-single module, because its 16 iterations are unrolled into a pipeline of 1,264 flops, and
-``sums`` adds every coherent, segment and block sum of a dump with an adder of its own, in two
-cycles of the 32 that each dump has. In ``outputs``, the packet queue keeps its four packets in
+The IDU is 2.5 times its budget. Its shared datapath (``discriminate``, ``sums``,
+``shared_multiply`` and ``wipe_off``) takes 64,941 of the 98,201 cells. The CORDIC is the largest
+single module, because its 16 iterations are unrolled into a pipeline of 1,264 flops. Its cells
+went from 13,865 to 14,301 between the two runs with its RTL unchanged. ``sums`` steps eight
+adders over window cycles 5 to 8. In ``outputs``, the packet queue keeps its four packets in
 2,099 flops. The full-size run of ``make synth`` above gave 103,067 cells on an earlier tree.
 
 The acquisition engine's table groups the instances of one module at one place in the hierarchy,

@@ -200,7 +200,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | Dual build at full size (`chp_l5_dual_top`, 12 slices): standard cells, and setup at the slow corner after `repair_design` without wires | no negative slack | 1,133,854 cells and 131 macros; met, worst slack +0.99 ns (loop engine handoff into its multiplier); Yosys took 2 h 8 min on a shared machine | `make synth SYNTH_TOP=chp_l5_dual_top` |
 | Standard cells of `chp_dma` at full size | 15,000 | 24,982 | `make synth_unit UNIT=chp_dma` |
 | Standard cells of `chp_loop` with the Kalman program at full size | 50,000 | 48,185 | `make synth_unit UNIT=chp_loop` |
-| Standard cells of `chp_idu` at full size | 40,000 | 105,872 | `make synth_unit UNIT=chp_idu` |
+| Standard cells of `chp_idu` at full size | 40,000 | 98,201 | `make synth_unit UNIT=chp_idu` |
 | Standard cells of `chp_acq` at full size | 60,000 | 173,175, of which 117,428 in the FFT | `make synth_unit UNIT=chp_acq` |
 | Standard cells of one correlator slice | about 20,000 | 36,307 | `make synth_unit UNIT=chp_corr_slice` |
 | Standard cells of `chp_regs` at full size | 15,000 | 24,878 | `make synth_unit UNIT=chp_regs` |
@@ -266,7 +266,7 @@ Targets missed:
   48,185 cells against 50,000, and the next-length rule adds about 70 flops more, so it is probably
   over its budget; it was not synthesized again. `chp_seq` went from 14,642 to 15,511 cells against
   15,000 with the rule for records after an abort (`make synth_unit UNIT=chp_seq`, one attempt). `make synth_unit` on a later
-  tree gives the IDU 105,872 cells and the acquisition engine 173,175, split by module in
+  tree gives the IDU 98,201 cells and the acquisition engine 173,175, split by module in
   `doc/physical.rst`. In the flow's synthesis the FFT takes 117,428 of them, against 62,831 in
   `make fft_area`, which uses another synthesis script.
 - `make synth` of the single build was not run again on this release's tree, so the Yosys time of
