@@ -1300,16 +1300,49 @@ package chp_retune_tests;
     longint sample_time;
   } loop_lock_t;
 
-  // A channel tracking on the Kalman filter goes from 1 ms to 20 ms pilot intervals by a commit and
-  // must hold its phase, frequency and code locks through the first long intervals, with every job
-  // against the program model
+  // Loop record fields of one channel, in the order the host received them
+  function automatic void loop_locks(run_log log, int channel, output loop_lock_t seen[$]);
+    seen.delete();
+    foreach (log.records[channel][n]) begin
+      record_t item = log.records[channel][n];
+      if (log.record_sources[channel][n] != 3) continue;
+      seen.push_back('{generation: item.header.generation, length_ms: int'(item.payload[2][31:25]),
+                       locks: lock_flags_t'(item.payload[2][21:19]), sample_time: longint'(item.time_stamp)});
+    end
+  endfunction
+
+  function automatic int long_count(run_log log, int channel);
+    loop_lock_t seen[$];
+    int count = 0;
+    loop_locks(log, channel, seen);
+    foreach (seen[n]) if (seen[n].length_ms == 20) count++;
+    return count;
+  endfunction
+
+  // Loop records of 1 ms stamped after a sample
+  function automatic int short_count(run_log log, int channel, longint after);
+    loop_lock_t seen[$];
+    int count = 0;
+    loop_locks(log, channel, seen);
+    foreach (seen[n]) if (seen[n].length_ms == 1 && seen[n].sample_time > after) count++;
+    return count;
+  endfunction
+
+  // A channel tracking on the Kalman filter, or on the FLL-assisted PLL2, goes from 1 ms to 20 ms
+  // pilot intervals by a commit and back to 1 ms by a second one. It must hold its phase, frequency
+  // and code locks through the intervals after each change, with every job against the model.
   task automatic test_kalman_length(chp_env env, string name);
     track_bench bench = new(env, name);
     kalman_scoreboard board = new(env);
     run_log log = new(env);
+    bit pll = name == "retune_pll_length";
+    string loop_name = "Kalman filter";
     int touched = 0;
     int long_intervals = 2;
+    int short_intervals = 10;
+    int commit_ms = pll ? 44 : 24;
     longint start = 24_000;
+    longint return_sample;
     int prn = 3;
     real doppler = -1_800.0;
     // Count epochs from 90, so the switch at the correlator's NH20 boundary, which counts the task's
@@ -1317,15 +1350,21 @@ package chp_retune_tests;
     // runs while it waits
     int epoch = 90;
     loop_gains_t pull_in = fll_gains(40.0, 1.0e-3, 1, 20.0, CarrierAid);
-    loop_gains_t kalman = pull_in;
+    loop_gains_t short_loop = pull_in;
+    loop_gains_t long_loop = pull_in;
     logic [31:0] integ_long = (int'(CombinePilot) << CombineLsb) | (20 << PilotMsLsb) | 1 | (32'd1 << DumpRecordBit);
     real cn0_dbhz = 48.0;
     loop_lock_t seen[$];
     generation_t long_generation;
+    generation_t return_generation;
     int long_records = 0;
+    int return_records = 0;
     longint first_locked = -1;
     int short_locked = 0;
+    int long_locked = 0;
     int unlocked = 0;
+    int return_unlocked = 0;
+    int last_long = -1;
     int overruns;
     int missed;
     int stale;
@@ -1335,9 +1374,25 @@ package chp_retune_tests;
     bench.track = board;
     board.kalman_channel = touched;
     void'($value$plusargs("long_intervals=%d", long_intervals));
+    void'($value$plusargs("short_intervals=%d", short_intervals));
+    void'($value$plusargs("epoch=%d", epoch));
+    void'($value$plusargs("commit_ms=%d", commit_ms));
     env.subscribe(log);
     env.fe.noise_seed = {$urandom, $urandom} | 64'd1;
     bench.prepare();
+
+    // Loops of the two lengths: the Kalman filter, or a 40 Hz PLL2 at 1 ms and a 10 Hz PLL2
+    // designed for 20 ms, both with a small FLL assist
+    if (pll) begin
+      loop_name = "PLL2";
+      short_loop = pll2_gains(40.0, 1.0e-3, 0.02, 10.0);
+      long_loop = short_loop;
+      loop_model_pkg::design_pll(2, 10.0, 20.0e-3, 1.0e-3, long_loop.g1, long_loop.g2, long_loop.g3);
+      bench.info($sformatf("20 ms PLL2: G1 %0.4f Hz/cycle, G2 %0.5f Hz/cycle", long_loop.g1, long_loop.g2));
+    end else begin
+      short_loop.loop_type = int'(LoopKalman);
+      long_loop = short_loop;
+    end
 
     // Initial Doppler and Doppler-rate variances that cover the pull-in's residual error
     env.host.write_ok(WindowLoop + 16'(LoopInitDoppler), fp32_from_real(25.0));
@@ -1354,29 +1409,44 @@ package chp_retune_tests;
     log.enabled = 1;
     env.host.start(touched);
 
-    // FLL pull-in, then the Kalman filter at 1 ms
+    // FLL pull-in, then the tracking loop at 1 ms
     bench.wait_sample(start + 8 * SamplesPerMs);
-    kalman.loop_type = int'(LoopKalman);
-    bench.program_loop(touched, kalman, 1);
+    bench.program_loop(touched, short_loop, 1);
     bench.write_page(touched, PageKalmanFirst, fp32_from_real(KalmanDopplerRateNoise));
     bench.write_page(touched, page_word_t'(PageKalmanFirst + 1), fp32_from_real(phase_variance(cn0_dbhz, 1)));
     bench.write_page(touched, page_word_t'(PageKalmanFirst + 2), fp32_from_real(KalmanCodeVariance));
     env.host.commit(touched, 3'b100);
-    bench.info($sformatf("channel %0d switched from the FLL to the Kalman filter at sample %0d", touched, bench.now()));
+    bench.info($sformatf("channel %0d switched from the FLL to the %s at sample %0d", touched, loop_name,
+                         bench.now()));
 
-    // Commit 20 ms pilot intervals, with the phase variance of 20 ms, a few dumps before an NH20 boundary
-    bench.wait_sample(start + 24 * SamplesPerMs);
+    // Commit 20 ms pilot intervals, with the loop of 20 ms, a few dumps before an NH20 boundary
+    bench.wait_sample(start + longint'(commit_ms) * SamplesPerMs);
     while (log.dumps[touched].size() == 0 || (log.dumps[touched][log.dumps[touched].size()-1].epoch + 4) % 20 != 0)
       env.cycles(64);
     bench.write_page(touched, PageIntegCtrl, integ_long);
+    if (pll) bench.program_loop(touched, long_loop, 1);
     bench.write_page(touched, page_word_t'(PageKalmanFirst + 1), fp32_from_real(phase_variance(cn0_dbhz, 20)));
     env.host.commit(touched, 3'b110);
     bench.info($sformatf("channel %0d: 20 ms pilot intervals committed at sample %0d, epoch %0d", touched, bench.now(),
                          log.dumps[touched][log.dumps[touched].size()-1].epoch));
 
     // Run the long intervals
-    while (board.long_jobs < long_intervals && bench.now() < start + longint'(60 + 20 * long_intervals) * SamplesPerMs)
+    while (long_count(log, touched) < long_intervals &&
+           bench.now() < start + longint'(commit_ms + 36 + 20 * long_intervals) * SamplesPerMs)
       env.cycles(256);
+
+    // Return to 1 ms pilot intervals, which switches at the correlator's next NH20 boundary
+    bench.write_page(touched, PageIntegCtrl, IntegRecorded);
+    if (pll) bench.program_loop(touched, short_loop, 1);
+    bench.write_page(touched, page_word_t'(PageKalmanFirst + 1), fp32_from_real(phase_variance(cn0_dbhz, 1)));
+    env.host.commit(touched, 3'b110);
+    return_sample = bench.now();
+    bench.info($sformatf("channel %0d: 1 ms pilot intervals committed again at sample %0d, epoch %0d", touched,
+                         return_sample, log.dumps[touched][log.dumps[touched].size()-1].epoch));
+    while (short_count(log, touched, return_sample) < short_intervals &&
+           bench.now() < return_sample + longint'(25 + short_intervals) * SamplesPerMs)
+      env.cycles(256);
+
     bench.wait_samples(2 * SamplesPerMs);
     env.fe.stop();
     env.cycles(6_000);
@@ -1398,12 +1468,7 @@ package chp_retune_tests;
     end
 
     // Lock flags of the touched channel's loop records, in the order the host received them
-    foreach (log.records[touched][n]) begin
-      record_t item = log.records[touched][n];
-      if (log.record_sources[touched][n] != 3) continue;
-      seen.push_back('{generation: item.header.generation, length_ms: int'(item.payload[2][31:25]),
-                       locks: lock_flags_t'(item.payload[2][21:19]), sample_time: longint'(item.time_stamp)});
-    end
+    loop_locks(log, touched, seen);
     long_generation = 0;
     foreach (seen[n]) begin
       if (seen[n].length_ms == 20) begin
@@ -1412,7 +1477,7 @@ package chp_retune_tests;
       end
     end
 
-    // The last 1 ms record on the filter must be locked, and every 20 ms record after it
+    // The last 1 ms record on the loop must be locked, and every 20 ms record after it
     for (int n = 0; n < seen.size(); n++) begin
       bit all = seen[n].locks.phase && seen[n].locks.frequency && seen[n].locks.code;
       if (all && first_locked < 0) begin
@@ -1421,6 +1486,8 @@ package chp_retune_tests;
       end
       if (seen[n].length_ms == 20) begin
         long_records++;
+        last_long = n;
+        long_locked = all;
         bench.info($sformatf("channel %0d: 20 ms loop record %0d at sample %0d, locks phase %0d frequency %0d code %0d",
                              touched, long_records, seen[n].sample_time, seen[n].locks.phase, seen[n].locks.frequency,
                              seen[n].locks.code));
@@ -1433,19 +1500,49 @@ package chp_retune_tests;
       end
     end
     if (!short_locked)
-      chp_report::error(name, $sformatf("channel %0d: not in phase, frequency and code lock on the last 1 ms Kalman step",
-                                        touched));
+      chp_report::error(name, $sformatf("channel %0d: not in phase, frequency and code lock on the last 1 ms step of the %s",
+                                        touched, loop_name));
     if (long_records < long_intervals)
       chp_report::error(name, $sformatf("channel %0d: %0d loop records of 20 ms, %0d expected", touched, long_records,
                                         long_intervals));
     if (unlocked > 0)
       chp_report::error(name, $sformatf("channel %0d: %0d of %0d loop records at 20 ms lost a lock after the change",
                                         touched, unlocked, long_records));
-    if (board.kalman_jobs < 10 || board.long_jobs < long_intervals)
+    if (!pll && (board.kalman_jobs < 10 || board.long_jobs < long_intervals))
       chp_report::error(name, $sformatf("channel %0d: %0d Kalman jobs, %0d of them at 20 ms, predicted", touched,
                                         board.kalman_jobs, board.long_jobs));
-    bench.info($sformatf("channel %0d: %0d Kalman jobs predicted, %0d at 20 ms under generation %0d", touched,
-                         board.kalman_jobs, board.long_jobs, long_generation));
+    if (!pll)
+      bench.info($sformatf("channel %0d: %0d Kalman jobs predicted, %0d at 20 ms under generation %0d", touched,
+                           board.kalman_jobs, board.long_jobs, long_generation));
+
+    // Every 1 ms record after the last 20 ms one must hold all three locks
+    return_generation = last_long >= 0 ? seen[last_long].generation + 8'd1 : 8'd0;
+    for (int n = last_long + 1; last_long >= 0 && n < seen.size(); n++) begin
+      bit all = seen[n].locks.phase && seen[n].locks.frequency && seen[n].locks.code;
+      if (seen[n].length_ms != 1 || seen[n].generation != return_generation) begin
+        chp_report::error(name, $sformatf("channel %0d: loop record of %0d ms under generation %0d after the return, expected 1 ms under %0d",
+                                          touched, seen[n].length_ms, seen[n].generation, return_generation));
+        continue;
+      end
+      return_records++;
+      if (!all) begin
+        return_unlocked++;
+        bench.info($sformatf("channel %0d: 1 ms loop record %0d after the return at sample %0d, locks phase %0d frequency %0d code %0d",
+                             touched, return_records, seen[n].sample_time, seen[n].locks.phase,
+                             seen[n].locks.frequency, seen[n].locks.code));
+      end
+    end
+    if (!long_locked)
+      chp_report::error(name, $sformatf("channel %0d: not in phase, frequency and code lock on the last 20 ms step",
+                                        touched));
+    if (return_records < short_intervals)
+      chp_report::error(name, $sformatf("channel %0d: %0d loop records of 1 ms after the return, %0d expected", touched,
+                                        return_records, short_intervals));
+    if (return_unlocked > 0)
+      chp_report::error(name, $sformatf("channel %0d: %0d of %0d loop records at 1 ms lost a lock after the return",
+                                        touched, return_unlocked, return_records));
+    bench.info($sformatf("channel %0d: %0d loop records of 1 ms under generation %0d after the return, %0d in all three locks",
+                         touched, return_records, return_generation, return_records - return_unlocked));
     bench.finish_tracking();
   endtask
 `endif
@@ -1466,6 +1563,7 @@ package chp_retune_tests;
       "abort_copy_restart": test_abort_copy(env, name);
 `ifdef CHP_KALMAN_MODEL
       "retune_kalman_length": test_kalman_length(env, name);
+      "retune_pll_length": test_kalman_length(env, name);
 `endif
       default: found = 0;
     endcase
