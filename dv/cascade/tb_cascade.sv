@@ -82,6 +82,7 @@ module tb_cascade
   handoff_request_t handoff_seen[$];
   handoff_result_t answers_seen[$];
   acq_request_t search_seen[$];
+  longint search_taken[$];
   seq_commit_t commits_seen[$];
   packet_t packets_seen[MaxChannels][$];
   dump_t last_dump[MaxChannels];
@@ -99,6 +100,7 @@ module tb_cascade
       end
       if (dut.core.acq_requests.valid && dut.core.acq_requests.ready) begin
         search_seen.push_back(dut.core.acq_requests.payload);
+        search_taken.push_back(now());
       end
       if (dut.core.seq_commits.valid && dut.core.seq_commits.ready) begin
         commits_seen.push_back(dut.core.seq_commits.payload);
@@ -1026,6 +1028,10 @@ module tb_cascade
     foreach (handoff_seen[k]) if (handoff_seen[k].channel == channel_t'(channel)) handoff = handoff_seen[k];
     check(found == 1, $sformatf("channel %0d: %0d narrow search requests, expected 1", channel, found));
     if (found != 1) return;
+    foreach (search_seen[k])
+      if (search_seen[k].channel == channel_t'(channel))
+        chp_report::info(test_name, $sformatf("channel %0d: narrow search request taken at sample %0d", channel,
+                                              search_taken[k]));
     check(request.bin_count == 6'd5 && (request.carrier_freq == answer.carrier_freq ||
                                         request.carrier_freq == handoff.result.carrier_freq) &&
           request.xbi_init == chp_l5_code::xb_init(0, prn) && request.xbq_init == chp_l5_code::xb_init(1, prn) &&
@@ -1033,6 +1039,14 @@ module tb_cascade
           $sformatf("channel %0d: narrow search request differs from its last handoff and generator settings",
                     channel));
   endfunction
+
+  // Wait until the acquisition engine has taken a channel's narrow search request, or a limit
+  task automatic wait_for_search(int channel, int limit_ms);
+    for (int ms = 0; ms < limit_ms; ms++) begin
+      foreach (search_seen[k]) if (search_seen[k].channel == channel_t'(channel)) return;
+      wait_ms(1);
+    end
+  endtask
 
   // NH20 search timeout on one channel and a pull-in timeout on another without a satellite, each
   // followed by a narrow search that times out too
@@ -1044,11 +1058,14 @@ module tb_cascade
     stage_record_t records[$];
     stage_record_t mine[$];
     acq_result_t result = '0;
+    int pull_in_ms = 40;
 
+    void'($value$plusargs("pull_in_ms=%d", pull_in_ms));
+    chp_report::info(test_name, $sformatf("pull-in timeout %0d ms", pull_in_ms));
     start_tracking_model();
     satellites[channel] = add_satellite(Prn + 2, 400.0, 50.0, 77.0);
     setup_rings();
-    setup_sequencer(40, 3, 15);
+    setup_sequencer(pull_in_ms, 3, 15);
     program_channel(channel, Prn + 2);
 
     // Keep the reset smoothing on the channel without a signal, where the shift of 2 lets noise alone
@@ -1072,6 +1089,11 @@ module tb_cascade
 
     wait_for_cause(channel, 16, 1, 90);
     wait_for_cause(empty_channel, 16, 1, 90);
+
+    // A request that waits behind the other channel's search stays offered, so the engine takes it
+    // after the channel's own search timeout, which a short pull-in brings about
+    wait_for_search(channel, 40);
+    wait_for_search(empty_channel, 40);
     wait_ms(1);
     records = records_cache;
     check_causes(records, channel, expected, mine);
