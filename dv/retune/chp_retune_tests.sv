@@ -1328,8 +1328,8 @@ package chp_retune_tests;
     return count;
   endfunction
 
-  // A channel tracking on the Kalman filter, or on the FLL-assisted PLL2, goes from 1 ms to 20 ms
-  // pilot intervals by a commit and back to 1 ms by a second one. It must hold its phase, frequency
+  // A channel tracking on the Kalman filter, or on the FLL-assisted PLL2 and then a PLL3, goes from
+  // 1 ms to 20 ms pilot intervals by a commit and back to 1 ms by a second one. It must hold its phase, frequency
   // and code locks through the intervals after each change, with every job against the model.
   task automatic test_kalman_length(chp_env env, string name);
     track_bench bench = new(env, name);
@@ -1381,14 +1381,19 @@ package chp_retune_tests;
     env.fe.noise_seed = {$urandom, $urandom} | 64'd1;
     bench.prepare();
 
-    // Loops of the two lengths: the Kalman filter, or a 40 Hz PLL2 at 1 ms and a 10 Hz PLL2
-    // designed for 20 ms, both with a small FLL assist
+    // Loops of the two lengths: the Kalman filter, or a 40 Hz PLL2 with FLL assist at 1 ms and a
+    // 10 Hz PLL3 designed for 20 ms. The PLL3 takes over the rate integrator, so the FLL runs at
+    // first order and leaves it at zero.
     if (pll) begin
       loop_name = "PLL2";
+      pull_in.f2 = 0.0;
       short_loop = pll2_gains(40.0, 1.0e-3, 0.02, 10.0);
       long_loop = short_loop;
-      loop_model_pkg::design_pll(2, 10.0, 20.0e-3, 1.0e-3, long_loop.g1, long_loop.g2, long_loop.g3);
-      bench.info($sformatf("20 ms PLL2: G1 %0.4f Hz/cycle, G2 %0.5f Hz/cycle", long_loop.g1, long_loop.g2));
+      long_loop.loop_type = int'(LoopPll3);
+      long_loop.fa1 = 0.0;
+      loop_model_pkg::design_pll(3, 10.0, 20.0e-3, 1.0e-3, long_loop.g1, long_loop.g2, long_loop.g3);
+      bench.info($sformatf("20 ms PLL3: G1 %0.4f Hz/cycle, G2 %0.5f Hz/cycle, G3 %0.4f Hz/s/cycle", long_loop.g1,
+                           long_loop.g2, long_loop.g3));
     end else begin
       short_loop.loop_type = int'(LoopKalman);
       long_loop = short_loop;
