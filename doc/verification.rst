@@ -548,6 +548,22 @@ which computes each dump under the configuration of its generation and compares 
        10 ms. The first dump
        under the Kalman generation equals the first run's in every sum. The carrier phase check is
        described below
+   * - ``retune_kalman_length``
+     - small
+     - One channel without a second run. FLL pull-in, the Kalman filter at 1 ms, then an
+       integration-group commit to 20 ms pilot intervals whose switch lands 10 ms before the
+       integration unit's next 20 ms interval (epochs counted from 90), and after two 20 ms loop
+       records a commit back to 1 ms, whose switch cuts a 20 ms interval in half. The last 1 ms
+       record before the first change and the last 20 ms record before the second must hold all
+       three lock flags, and so must every 20 ms record and every 1 ms record after the return (at
+       least ten). Every Kalman job, rate write and loop record is predicted by the loop engine's
+       program model. ``+epoch=100`` puts both switches on the integration unit's grid
+   * - ``retune_pll_length``
+     - small
+     - ``retune_kalman_length`` on a 40 Hz PLL2 with FLL assist at 1 ms and a 10 Hz PLL3 designed
+       for 20 ms, after an FLL run at first order. The 20 ms commit comes 20 ms later than on the
+       Kalman filter so that the PLL settles. Every job, rate write and loop record is checked against
+       the tracking model (``make regress``)
    * - ``retune_acquisition``
      - small
      - Code command for PRN 3 while a capture of one block (20,460 samples) fills the snapshot, a
@@ -1104,7 +1120,15 @@ outputs of the sequencer and the integration unit:
        for a PRN that the front end does not send, so its pull-in times out (40 ms). Each then makes
        a narrow search that gets no result in time. The causes must be 2, 3, 5, 11, 14 and 16 on
        channel 3 and 2, 3, 11, 14 and 16 on channel 5, each with one search request that carries
-       five bins, the carrier word of the last handoff and the committed generator settings.
+       five bins, the carrier word of the last handoff and the committed generator settings. The
+       test waits up to 40 ms after both search timeouts for the acquisition engine to take each
+       request, and then checks the causes again.
+   * - ``cascade_nh20_timeout_short``
+     - two slices
+     - ``cascade_nh20_timeout`` with a pull-in timeout of 20 ms (``+pull_in_ms=20``). Channel 5 then
+       asks for its narrow search while the engine still runs channel 3's, so its request waits at
+       the port past its own search timeout and is taken after the channel has become manual. The
+       checks are those of ``cascade_nh20_timeout``.
    * - ``cascade_load48``
      - full size
      - All 48 channels from results placed so that every handoff answer starts within two samples
@@ -1201,6 +1225,11 @@ The last runs at the listed seeds gave the results below. Each test is limited t
    * - ``cascade_nh20_timeout``
      - 46 ms
      - Passed, with 82 dumps, packets and rate writes equal to the model
+   * - ``cascade_nh20_timeout_short``
+     - 38 ms
+     - Passed, with 66 dumps, packets and rate writes equal to the model. Channel 5 offered its
+       request at sample 450,128, its search timed out at sample 511,505, and the engine took the
+       request at sample 740,938, when channel 3's search ended
    * - ``cascade_satellite_off``
      - 84 ms
      - Passed. None of the 19 packets from 35 ms after the switch-off held a lock flag. The NH20
