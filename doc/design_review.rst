@@ -237,7 +237,7 @@ reaches the same case, marked "in CI".
      - ``idu_noise_locks_reset`` (100,000 noise-only dumps through each stage's settings, no false stage
        lock within its dwell; in CI ``idu_noise_locks_reset_short`` with 10,000),
        ``idu_signal_locks_reset`` (34 dB-Hz of total C/N0 locks within the dwell), ``cascade_satellite_off`` (noise-only NH20 search at the top
-       level; in CI ``idu_noise_locks_short`` reaches the case, and ``cascade_nh20_timeout`` crosses the
+       level; in CI ``idu_noise_locks_short`` reaches the case, and ``cascade_nh20_timeout_short`` crosses the
        same stages to manual)
    * - TR-9
      - The stage words carried no loop gains, so the 1 ms pull-in and the 20 ms pilot PLL shared one set

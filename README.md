@@ -79,8 +79,9 @@ plusarg still reach what they check, for example lock in `cascade_track_short`.
 | `top_cn0_truth` | C/N0 statistic | `top_corr_open_loop` (open-loop dumps against the model) |
 | `timebase_epoch_1hz` | 1 Hz form of the epoch runs | `timebase_epoch_10hz`, `timebase_epoch_100hz` |
 | `cascade_track` | three 20 ms packets of the last tracking step | `cascade_track_short`, the same run ended after two |
-| `cascade_loss` | loss and two reacquisitions, 165 ms of signal | `cascade_track_short` and `cascade_nh20_timeout` at the top level; loss and reacquisition decisions in `seq_directed` and `seq_random` |
-| `cascade_satellite_off` | noise-only NH20 search | `cascade_nh20_timeout` (the same stages from handoff to manual), `idu_noise_locks_short` |
+| `cascade_loss` | loss and two reacquisitions, 165 ms of signal | `cascade_track_short` and `cascade_nh20_timeout_short` at the top level; loss and reacquisition decisions in `seq_directed` and `seq_random` |
+| `cascade_satellite_off` | noise-only NH20 search | `cascade_nh20_timeout_short` (the same stages from handoff to manual), `idu_noise_locks_short` |
+| `cascade_nh20_timeout` | both timeouts after a 40 ms pull-in | `cascade_nh20_timeout_short`, the same run with a 20 ms pull-in, which also queues channel 5's narrow search behind channel 3's |
 | `cascade_load48` | 48 handoffs onto one sample | `track_load48` (48 channels in pull-in on one sample), `cascade_track_short` (handoffs) |
 | `track_closed_loop` | closed loop in the single build | `cascade_track_short` (FLL pull-in and PLL tracking against the tracking model) |
 | `track_dual_closed_loop` | closed loop in the dual build | `heading_pair_move` (FLL closed loop in the dual build against the tracking model), `cascade_track_short` (PLL) |
