@@ -636,7 +636,7 @@ Figures of one run of each (``make regress``):
    * - ``heading_pairs``
      - 29
      - 22
-     - 0.0256 cycle
+     - 0.0541 cycle
    * - ``heading_pair_move``
      - 39
      - 29
@@ -754,10 +754,10 @@ snapshot stores it (zero when either ticked sample was blanked), and the checks 
      - The model's bins after the burst, unchanged over one window with ``HistogramFreeze`` set, zero
        after ``FeHistogramClear`` while frozen, and the model's bins again one window after release
 
-In one run at its listed seed, 860,239 ticks (71,074 blanked) and 430,119 decimated samples were
-checked, the capture held 4,206 blanked samples of 20,460, every exported byte matched, all 13
-packets from the burst on kept code and frequency lock, and the loop ended 3.8 Hz from the
-satellite's Doppler. The run took 431 s of processor time.
+In the last run at its listed seed (``make regress``), 850,502 ticks (40,135 blanked) and 425,251
+decimated samples were checked, the capture held 1,289 blanked samples of 20,460, every exported
+byte matched, all 13 packets from the burst on kept code and frequency lock, and the loop was
+1.41 Hz from the satellite's Doppler 10 ms after the burst. The run took 127 s of processor time.
 
 The phase lock flag is not part of the check, because it did not set in any packet of the 20 ms PLL
 stage in three runs (``PhaseLockShift`` 3 twice and 1 once), before the burst or after it, while the
@@ -1183,9 +1183,9 @@ The last runs at the listed seeds gave the results below. Each test is limited t
      - Signal
      - Result
    * - ``cascade_track``
-     - 171 ms
+     - 151 ms
      - Passed. Both channels entered step 1 with ``a`` at zero, and each of their three 20 ms packets
-       held all three lock flags. 332 dumps and 206 packets and rate writes equal to the model, worst
+       held all three lock flags. 292 dumps and 166 packets and rate writes equal to the model, worst
        handoff error 0.126 chip and 0.68 Hz
    * - ``cascade_track_short``
      - 131 ms
@@ -1196,16 +1196,16 @@ The last runs at the listed seeds gave the results below. Each test is limited t
    * - ``cascade_loss``
      - 165 ms
      - Passed. The causes were as listed above, the anchor lay 0.236 chip from the satellite's code
-       epoch, and the reacquisition from it started 0.248 chip and 22.4 Hz off. 106 dumps, packets
+       epoch, and the reacquisition from it started 0.216 chip and 35.2 Hz off. 106 dumps, packets
        and rate writes equal to the model
    * - ``cascade_nh20_timeout``
      - 46 ms
      - Passed, with 82 dumps, packets and rate writes equal to the model
    * - ``cascade_satellite_off``
-     - 84 ms
+     - 79 ms
      - Passed. None of the 19 packets from 35 ms after the switch-off held a lock flag. The NH20
        timeout came 54.53 ms after the stage was entered, the narrow search request 1.00 ms after the
-       loss and the search timeout 3.00 ms after the request. 79 dumps, packets and rate writes equal
+       loss and the search timeout 3.00 ms after the request. 74 dumps, packets and rate writes equal
        to the model
 
 ``cascade_load48`` gave:
@@ -1275,6 +1275,129 @@ the run:
 The shortened jitter and false-lock runs check the same limits on fewer samples, so their figures
 are less precise. A figure that a regression test measures names ``make regress`` or ``make jitter``
 as its run.
+
+Regression results
+~~~~~~~~~~~~~~~~~~
+
+The table gives one run of the 20 tests of ``dv/*/regress.txt`` alone, each at its listed seed, with
+``python3 scripts/run_tests.py --jobs 2 --regress --exact`` and their names (the regression part of
+``make regress``). The CI tests were not part of this run. The CPU seconds are those the runner
+printed, on the shared 8-core machine at a load of 15 to 23, and ``dv/test_seconds.txt`` holds them.
+
+.. list-table:: Regression tests (``make regress``)
+   :header-rows: 1
+
+   * - Test
+     - Result
+     - CPU seconds
+     - Figures
+   * - ``loop_jitter``
+     - passed
+     - 294
+     - Realized bandwidth 10.035 Hz (18.47 Hz with analog-derived gains), pull-in −0.024 Hz left after
+       600 updates, jitter 2.926° against 2.881° (+0.14 dB) at 36 dB-Hz and 5.378° against 5.157°
+       (+0.37 dB) at 31 dB-Hz, Kalman filter 3.353° and 5.605°, 0 LSB across both switches, largest
+       phase error after the switches 0.024 cycle
+   * - ``idu_noise_locks``
+     - passed
+     - 66
+     - No noise-only run met its stage's lock requirement (0 of 34, 500, 167 and 167), code lock
+       4.9e-4, 2.3e-2, 5.0e-3 and 2.7e-3 per decision, tracking step 1 frequency lock 5.6e-3 and phase
+       lock 9.7e-2, no NH20 phase decided in 1,000 searches
+   * - ``idu_noise_locks_reset``
+     - passed
+     - 67
+     - No noise-only run met its stage's lock requirement (0 of 100, 500, 500 and 500), code lock
+       3.2e-3, 1.1e-2, 3.2e-3 and 2.2e-4 per decision, tracking step 1 frequency lock 1.4e-2 and phase
+       lock 1.2e-1, no NH20 phase decided in 1,000 searches
+   * - ``top_cn0_truth``
+     - passed
+     - 217
+     - Mean reading 31.23 against 31.31 dB-Hz (±2.07) at 35 dB-Hz, 37.97 against 38.71 (±1.50) at
+       42 dB-Hz and 46.68 against 46.67 (±1.60) at 50 dB-Hz, mean offset −0.31 dB (±1.17)
+   * - ``timebase_epoch_1hz``
+     - passed
+     - 138
+     - Two epochs and two PPS pulses (samples 0 and 20,460,000), 11 records
+   * - ``cascade_track``
+     - passed
+     - 478
+     - 151 ms of signal, three 20 ms packets per channel with all three lock flags, 292 dumps and
+       166 packets and rate writes equal to the model, worst handoff error 0.126 chip and 0.68 Hz
+   * - ``cascade_loss``
+     - passed
+     - 509
+     - 165 ms of signal, causes as listed, anchor 0.236 chip from the satellite's code epoch,
+       reacquisition from it started 0.216 chip and 35.20 Hz off, 106 dumps, packets and rate writes
+       equal to the model
+   * - ``cascade_satellite_off``
+     - passed
+     - 253
+     - 79 ms of signal, none of 19 packets from 35 ms after the switch-off held a lock flag, NH20
+       timeout 54.53 ms, narrow search request 1.00 ms, search timeout 3.00 ms, 74 dumps, packets and
+       rate writes equal to the model
+   * - ``cascade_load48``
+     - passed
+     - 144
+     - Worst write-back 2,897 cycles (35.4 µs) over 343 rate writes, none missed, 366 dumps and 364
+       packets equal to the model, 96 event records offered, 49 written and 47 dropped
+   * - ``track_closed_loop``
+     - passed
+     - 135
+     - Loop frequency 1,245.0 Hz after 20 ms of FLL and 1,247.90 Hz after the PLL against 1,250.00 Hz,
+       44 dumps, 42 packets and rate writes and 86 records equal to the models
+   * - ``track_dual_closed_loop``
+     - passed
+     - 330
+     - Loop frequency 1,245.5 Hz after 20 ms of FLL and 1,247.13 Hz after the PLL against 1,250.00 Hz,
+       44 dumps, 42 packets and rate writes and 86 records equal to the models
+   * - ``track_epochs``
+     - passed
+     - 165
+     - One epoch at 1 Hz and at 10 Hz and four at 100 Hz, 48 latches, 105 dumps, packets and rate
+       writes equal to the models
+   * - ``heading_pairs``
+     - passed
+     - 57
+     - 29 pair records equal to the model, 22 checked against the signal, worst error 0.0541 cycle
+       (limit 0.06)
+   * - ``fe_conditioning_dme``
+     - passed
+     - 127
+     - 850,502 ticks (40,135 blanked) and 425,251 decimated samples checked, capture with 1,289 blanked
+       samples of 20,460 and every exported byte equal, 13 of 13 packets from the burst on kept code and
+       frequency lock, loop 1.41 Hz from the satellite's Doppler 10 ms after the burst
+   * - ``retune_acquisition``
+     - passed
+     - 100
+     - Six untouched channels with 13 dumps each bit-identical, peak in bin 0 (code phase 10,212,
+       secondary-peak ratio 2.17) after 229,655 engine cycles
+   * - ``top_commit_running``
+     - passed
+     - 85
+     - 32 dumps and 5 switches against the correlator model, 5 copies and 165 configuration accesses
+       against the commit model
+   * - ``top_dual_pair``
+     - passed
+     - 33
+     - 8 dumps and 2 switches against the correlator model, 2 copies against the commit model
+   * - ``dma_backpressure``
+     - passed
+     - 53
+     - 158 bursts and 292 records with at most 3 bursts outstanding, 240 dumps, packets and rate
+       writes equal to the models
+   * - ``dma_error_midburst``
+     - passed
+     - 61
+     - Two error responses, 290 bursts and records, 240 dumps, packets and rate writes equal to the
+       models
+   * - ``dma_reset``
+     - passed
+     - 90
+     - DMA out of soft reset after 2 status polls, first access after the hardware reset answered 0,
+       481 bursts and 700 records, 384 dumps, packets and rate writes equal to the models
+
+Every test passed. The figures of these tests in the sections above come from the same run.
 
 Coverage
 --------
