@@ -1282,7 +1282,7 @@ Regression results
 The table gives one run of the 20 tests of ``dv/*/regress.txt`` alone, each at its listed seed, with
 ``python3 scripts/run_tests.py --jobs 2 --regress --exact`` and their names (the regression part of
 ``make regress``). The CI tests were not part of this run. The CPU seconds are those the runner
-printed, on the shared 8-core machine at a load of 15 to 23, and ``dv/test_seconds.txt`` holds them.
+printed, on the shared 8-core machine at a load of 10 to 23, and ``dv/test_seconds.txt`` holds them.
 
 .. list-table:: Regression tests (``make regress``)
    :header-rows: 1
