@@ -209,10 +209,11 @@ gains zero, so the rates stay at their start values until firmware writes gains.
      - Start code rate word, read by the seed program
      - chips per sample × 2^32
 
-The engine also stores ``PageCorrCtrl`` (word 7), ``PageSeqStage`` (word 56) and ``PageIntegCtrl``
-(word 24) whole in each slot (slot words 18, 19 and 14). A job uses the spacing field and the loop
-override, and the coherent-length fields of words 24 and 56 give the length of the next interval
-(see `Next interval`_). When
+The engine also stores ``PageCorrCtrl`` (word 7), ``PageSeqStage`` (word 56), ``PageIntegCtrl``
+(word 24) and ``PageSeqNhPhase`` (word 57) whole in each slot (slot words 18, 19, 14 and 15). A job
+uses the spacing field and the loop override, and the coherent-length fields of words 24 and 56
+with the NH phase of word 57 give the length of the next interval and the wait before it (see
+`Next interval`_). When
 ``StageLoopOverrideBit`` is set in the slot's stage word, the job runs the loop type in ``StageLoopTypeLsb`` instead of the one in ``PageLoopCtrl``,
 and all other fields of ``PageLoopCtrl`` still apply. Every slot reads as the page reset values
 (spacing 8, no override) until it is written or copied into.
@@ -411,8 +412,9 @@ Prediction
 ~~~~~~~~~~
 
 The state moves from the middle of the previous interval to the middle of this one. The span is
-``D = (T' + T) / 2``, where ``T'`` is the length of the previous step's interval, so each step uses
-its own interval and the one before it, whatever their lengths:
+``D = T'/2 + W' + T/2``, where ``T'`` is the length of the previous step's interval and ``W'`` the
+wait between the two intervals that the previous step found (see `Next interval`_, normally 0), so
+each step uses its own interval and the one before it, whatever their lengths:
 
 ::
 
@@ -429,7 +431,7 @@ one dump after the end of its interval, the span is covered by the rates of the 
 ::
 
    Rp = w3 u3 + w2 u2 + w1 u1,   Rc = w3 c3 + w2 c2 + w1 c1
-   w3 = hl3,   w2 = hist2 - tail + hl2,   w1 = hist1
+   w3 = hl3,   w2 = hist2 - tail + hl2,   w1 = hist1 + hl1
 
 The engine derives six weights (ms) from the packet's ``len``:
 
@@ -458,17 +460,21 @@ The engine derives six weights (ms) from the packet's ``len``:
      - ``len/2``
      - 0
 
-``hl3`` and ``hl2`` are the ``hist3`` and ``tail`` of the previous step, and ``T'/2`` is kept with
-them in the loop state. Inside this interval, ``tail`` and ``hist3`` are the parts of the next
-step's span that the next step's ``u2`` and ``u3`` cover. When both intervals have the same length,
-``D`` is ``T`` and the weights are ``hist3``, ``hist2`` and ``hist1``, bit for bit. From 1 ms to
-20 ms, for example, ``D`` is 10.5 ms and the weights ``w3``, ``w2`` and ``w1`` are 0.5, 1 and 9 ms.
-From 20 ms back to 1 ms ``D`` is again 10.5 ms and the weights are 0, 10.5 and 0 ms.
+``hl3`` and ``hl2`` are the ``hist3`` and ``tail`` of the previous step, ``hl1`` is its wait
+``W'`` in ms, and ``T'/2 + W'`` is kept with them in the loop state. Inside this interval, ``tail``
+and ``hist3`` are the parts of the next step's span that the next step's ``u2`` and ``u3`` cover.
+During a wait the previous rate stays in force for its first millisecond and the rate of the
+previous step for the rest, so the wait adds to ``w1`` alone. A wait is at least 1 ms and is only
+found before an interval of 2 ms or more, so the table's weights of this interval still hold. When
+both intervals have the same length and adjoin, ``D`` is ``T`` and the weights are ``hist3``,
+``hist2`` and ``hist1``, bit for bit. From 1 ms to 20 ms, for example, ``D`` is 10.5 ms and the
+weights ``w3``, ``w2`` and ``w1`` are 0.5, 1 and 9 ms, and with a wait of 10 ms before the 20 ms
+interval ``D`` is 20.5 ms and ``w1`` is 19 ms. From 20 ms back to 1 ms ``D`` is again 10.5 ms and
+the weights are 0, 10.5 and 0 ms.
 
-The span assumes that the two intervals adjoin, which the integration unit's grid gives, because a
-change of coherent length waits for an NH20 boundary, where intervals of either length end. A gap
-between them (an interval that the integration unit discards, or a packet replaced in the queue)
-is not part of the span, and the next phase update absorbs the replica's advance over it.
+A gap that the previous step did not find (an interval that the integration unit discards after a
+switch that came later than that step, or a packet replaced in the queue) is not part of the span,
+and the next phase update absorbs the replica's advance over it.
 
 ``F P F'`` is formed from the ten stored terms only, so ``P`` stays symmetric by construction. With
 ``g = (0, 0, D, D^2/2)`` and ``u_i = D P_if + (D^2/2) P_ir``, the new terms are ``P_ij`` plus the
@@ -547,7 +553,9 @@ Rates
 The new rates take effect one dump after the end of the interval, ``ds = T/2 + d`` after the state's
 reference time (``d`` = 1 ms). The step predicts both errors to that point with the replica rates
 already written (the lead weights are ``lead2`` on ``u2`` and ``lead1`` on ``u1``, in ms, which add up
-to ``ds``) and chooses rates that cancel the errors over the next interval, ``Tn`` seconds long:
+to ``ds``) and chooses rates that cancel the errors over the time they stay in force. That is the
+wait ``W`` before the next interval and the next interval itself, ``Tn = (lenn + W) * k_ms`` seconds
+(see `Next interval`_):
 
 ::
 
@@ -559,15 +567,15 @@ to ``ds``) and chooses rates that cancel the errors over the next interval, ``Tn
    c   = A fm + t / Tn                (code Doppler, chips/s)
    carrier_freq = fix(u * k_rate),  code_rate = (fix(c * k_rate) + 2^31) mod 2^32
 
-The new rates stay in force from ``ds`` until the rates of the next step take effect, ``Tn`` later.
-``Tn`` is ``lenn * k_ms``, so the rates steer the errors out over that interval whatever its
-length. When the length does not change, ``Tn`` equals ``T`` bit for bit and the equations above
-give the rates of a step that assumed the same length again. At a change from 1 ms to 20 ms the last
-1 ms step therefore spreads its phase correction over the 20 ms interval that follows, and at a
-change from 20 ms to 1 ms the last 20 ms step removes its predicted error within the first 1 ms
-interval. The step stores the state, the ten covariance terms, ``T/2``, ``hist3`` and ``tail``, and
+The new rates stay in force from ``ds`` until the rates of the next step take effect, ``Tn`` later,
+so they steer the errors out over that time whatever the next length and the wait. When the length
+does not change, ``Tn`` equals ``T`` bit for bit and the equations above give the rates of a step
+that assumed the same length again. At a change from 1 ms to 20 ms the last 1 ms step therefore
+spreads its phase correction over the wait and the 20 ms interval that follow, and at a change from
+20 ms to 1 ms the last 20 ms step removes its predicted error within the first 1 ms interval. The
+step stores the state, the ten covariance terms, ``T/2 + W``, ``hist3``, ``tail`` and ``W``, and
 shifts ``u`` and ``c`` into the histories. The next step's prediction takes the replica's advance
-from these histories and the two lengths, so it needs no record of ``Tn``.
+from these histories, the wait and the two lengths, so it needs no record of ``Tn``.
 The loop record of a Kalman job carries ``f+`` and ``r+`` in payload word 3, ``phi+`` and the code
 Doppler in NCO units in word 4, and ``u`` in word 5.
 
@@ -579,9 +587,9 @@ the slot of the new generation once the channel has switched. The engine keeps o
 the slot (``generation[0]``) of the last switch event it received for the channel, started or not.
 When a job is taken and its packet's slot differs from that bit, the interval after the packet runs
 under the other slot. If the other slot has been filled since reset, the job then reads its
-``PageSeqStage`` and ``PageIntegCtrl`` words, in the two cycles before its own three slot reads, and
-derives ``lenn`` from them exactly as the integration unit derives the interval length (see the
-tracking document):
+``PageSeqNhPhase``, ``PageSeqStage`` and ``PageIntegCtrl`` words, in the three cycles before its own
+three slot reads, and derives ``lenn`` from them exactly as the integration unit derives the
+interval length (see the tracking document):
 
 * The stage fields ``StageDataMs``, ``StagePilotMs`` and ``StageCombine`` replace ``DataMs``,
   ``PilotMs`` and ``Combine`` when they are not 0, and a ``Combine`` of 3 is read as 2.
@@ -589,14 +597,40 @@ tracking document):
 * The length is rounded down to a supported value (1, 2, 5, 10 or 20 ms for data, 1, 2, 4, 5, 10,
   20, 40, 60, 80 or 100 ms for pilot), and 0 is read as 1.
 
-In every other case ``lenn`` is the packet's ``length_ms``. The two reads add two cycles to the job
-whatever its loop type, and only the Kalman step uses ``lenn``.
+It also derives the wait ``W`` in ms from the end of the packet's interval to the next interval
+start on the other slot's grid. With ``e`` the packet's ``epoch``, ``p`` the ``NhPhase`` field of
+that slot (reduced to ``p - 20`` when it is 20 or more) and ``g`` the smaller of ``lenn`` and 20,
+
+::
+
+   k = ((e + 1) mod 2^32 mod 20 + p) mod 20
+   W = (g - k mod g) mod g
+
+``k`` is the NH20 chip of the dump after the packet, and ``W`` runs from there to the first dump
+with ``k mod g = 0``, where the integration unit starts the next interval after the restart that the
+switch causes. ``W`` is 0 when the grid does not move, and always 0 when ``lenn`` is 1 ms. In every
+other case ``lenn`` is the packet's ``length_ms`` and ``W`` is 0. The three reads add three cycles to
+the job whatever its loop type, and only the Kalman step uses ``lenn`` and ``W``.
 
 The switch of a commit is reported at the dump boundary where the new generation begins, and the
-register file forwards it to this engine within a few cycles. The last packet of the old
-generation needs the dump that ends at that boundary, and the integration unit offers it about 60
-cycles after that dump. The switch is therefore in when the job of that packet is taken. A switch
-that arrives after the take is not seen by the job, which then assumes that the length stays.
+register file forwards it to this engine within a few cycles. When the last interval of the old
+generation ends at that boundary, its packet needs the dump that ends there, and the integration
+unit offers it about 60 cycles after that dump. The switch is therefore in when the job of that
+packet is taken. A switch that arrives after the take is not seen by the job, which then assumes
+that the length stays and that no wait follows. The loop checker asserts the order: a switch to
+the generation after that of a job which did not see it must not arrive within 40,000 cycles of
+that job's take, which is less than the half of a millisecond that separates two boundaries of a
+channel. The engine's own testbench offers switches and packets in any order and builds without
+this assertion.
+
+When the switch lands inside an interval of the old generation, the integration unit discards that
+interval, and the last packet of the old generation ended before the switch. Its job cannot know of
+the change, so its rates spread their correction over one interval of the old length while they
+stay in force up to the end of the first interval of the new generation. This happens when a
+change of coherent length meets an NH20 boundary of the correlator (which counts the task's dumps)
+that is not an interval end of the integration unit (whose grid follows ``PageEpochInit`` and the NH
+phase), for example from 20 ms to 1 ms. A 1 ms interval always ends at the switch, so the change
+from 1 ms to a longer interval is always covered by the rule above.
 
 Global parameters
 ~~~~~~~~~~~~~~~~~
@@ -1021,7 +1055,7 @@ since reset writes the reset values instead. ``CfgWrite`` of a stored word write
 and writes of other words are ignored, except that the ``PAIR`` bit of ``PageCorrCtrl`` is kept to
 recognize paired slaves.
 
-The first ``CfgWrite`` of a kept word (7, 11, 14, 24, 40 to 53 or 56) to a slot that has never been
+The first ``CfgWrite`` of a kept word (7, 11, 14, 24, 40 to 53, 56 or 57) to a slot that has never been
 filled since reset is held with ``ready`` low for 21 cycles while the engine writes the reset values into
 that slot, and is then accepted. The slot counts as filled from then on. This matters for a commit to
 an idle channel, which writes its words straight into the active slot without a copy. The next
@@ -1221,7 +1255,7 @@ ready 40 % of the time and also covers the fault cases and a reset in the middle
 included, bit for bit against the reference functions, with random loop types, stage overrides,
 spacings, global parameters, faults, stale packets, aborts and resets. Its commits write random
 integration words and stage length fields, and after half of them the last packet of the old
-generation comes after the switch, so its job takes the next slot's length. ``loop_pll_handover`` starts a
+generation comes after the switch, so its job takes the next slot's length and the wait before it. ``loop_pll_handover`` starts a
 channel in the FLL from an idle-channel commit, hands it over to PLL2 with the tracking stage word
 that the sequencer writes (override to loop type 1), and checks every rate and loop record against
 the reference functions and the last carrier word against ``w + G2 * sum(ep) + G1 * ep`` in real
