@@ -227,28 +227,6 @@ package chp_idu_pkg;
     return negate ? -WipedWidth'(value) : WipedWidth'(value);
   endfunction
 
-  function automatic logic [4:0] epoch_mod20(epoch_t epoch);
-    logic [6:0] nibble_sum;
-    logic [4:0] folded;
-    logic [2:0] mod5;
-    logic [6:0] combined;
-    nibble_sum = '0;
-    for (int n = 0; n < EpochWidth / 4; n++) begin
-      nibble_sum = nibble_sum + 7'(epoch[4*n+:4]);
-    end
-    folded = 5'(nibble_sum[3:0]) + 5'(nibble_sum[6:4]);
-    if (folded >= 5'd20) folded = folded - 5'd20;
-    else if (folded >= 5'd15) folded = folded - 5'd15;
-    else if (folded >= 5'd10) folded = folded - 5'd10;
-    else if (folded >= 5'd5) folded = folded - 5'd5;
-    mod5 = 3'(folded);
-    combined = 7'd5 * 7'(epoch[1:0]) + 7'd16 * 7'(mod5);
-    if (combined >= 7'd60) combined = combined - 7'd60;
-    else if (combined >= 7'd40) combined = combined - 7'd40;
-    else if (combined >= 7'd20) combined = combined - 7'd20;
-    return 5'(combined);
-  endfunction
-
   function automatic combined_t add_pilot(combined_t sum, logic clear, logic enable, wiped_t value);
     combined_t base;
     base = clear ? '0 : sum;

@@ -506,4 +506,50 @@ package chp_pkg;
     return 7'd1;
   endfunction
 
+  // Position of an epoch in the NH20 period, from its residues modulo 4 and 5
+  function automatic logic [4:0] epoch_mod20(epoch_t epoch);
+    logic [6:0] nibble_sum;
+    logic [4:0] folded;
+    logic [2:0] mod5;
+    logic [6:0] combined;
+    nibble_sum = '0;
+    for (int n = 0; n < EpochWidth / 4; n++) begin
+      nibble_sum = nibble_sum + 7'(epoch[4*n+:4]);
+    end
+    folded = 5'(nibble_sum[3:0]) + 5'(nibble_sum[6:4]);
+    if (folded >= 5'd20) folded = folded - 5'd20;
+    else if (folded >= 5'd15) folded = folded - 5'd15;
+    else if (folded >= 5'd10) folded = folded - 5'd10;
+    else if (folded >= 5'd5) folded = folded - 5'd5;
+    mod5 = 3'(folded);
+    combined = 7'd5 * 7'(epoch[1:0]) + 7'd16 * 7'(mod5);
+    if (combined >= 7'd60) combined = combined - 7'd60;
+    else if (combined >= 7'd40) combined = combined - 7'd40;
+    else if (combined >= 7'd20) combined = combined - 7'd20;
+    return 5'(combined);
+  endfunction
+
+  // Milliseconds from the end of an interval to the next interval start of the given length, with
+  // position the NH20 chip of the dump after that end
+  function automatic logic [4:0] interval_wait_ms(logic [4:0] position, logic [6:0] length);
+    logic [4:0] offset;
+    offset = position;
+    case (length)
+      7'd1: offset = '0;
+      7'd2: offset = {4'd0, position[0]};
+      7'd4: offset = {3'd0, position[1:0]};
+      7'd5: begin
+        if (position >= 5'd15) offset = position - 5'd15;
+        else if (position >= 5'd10) offset = position - 5'd10;
+        else if (position >= 5'd5) offset = position - 5'd5;
+      end
+      7'd10: begin
+        if (position >= 5'd10) offset = position - 5'd10;
+      end
+      default: ;
+    endcase
+    if (offset == '0) return '0;
+    return (length >= 7'd20 ? 5'd20 : 5'(length)) - offset;
+  endfunction
+
 endpackage
