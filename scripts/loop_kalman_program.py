@@ -36,6 +36,7 @@ OPERANDS = {
     "ep": (32, "ep", "``pll_error`` in cycles"),
     "len": (35, "len", "``length_ms``"),
     "lenn": (62, "lenn", "length of the next interval in ms (see `Next interval`_)"),
+    "wait": (63, "wait_ms", "wait in ms from the end of this interval to the start of the next (see `Next interval`_)"),
     "zero": (36, "32'h0000_0000", "+0"),
     "k_ms": (37, "32'h3A83_126F", "0.001"),
     "k_rate": (38, "32'h4351_EB92", "2^32 / 20.46 MHz"),
@@ -76,7 +77,7 @@ OPERANDS = {
 STATE = {"w": 0, "a": 1, "v": 2, "tau": 3, "phi": 4, "f": 5, "r": 6,
          "Ptt": 7, "Ptp": 8, "Ptf": 9, "Ptr": 10, "Ppp": 11, "Ppf": 12, "Ppr": 13, "Pff": 14,
          "Pfr": 15, "Prr": 16, "u1": 17, "u2": 18, "u3": 19, "c1": 20, "c2": 21, "c3": 22,
-         "Tl": 23, "hl3": 24, "hl2": 25}
+         "Tl": 23, "hl3": 24, "hl2": 25, "hl1": 26}
 SLOT = {"A": 8, "qa": 11, "Rp": 12, "Rt": 13}
 
 
@@ -216,6 +217,7 @@ def kalman_enter():
     p.store("Tl", "Th")
     p.store("hl3", "hist3")
     p.store("hl2", "tail")
+    p.store("hl1", "zero")
     return p
 
 
@@ -232,11 +234,13 @@ def kalman_step():
     # Replica phase and code over the span
     p.load_state("hl3", "hl3")
     p.load_state("hl2", "hl2")
+    p.load_state("hl1", "hl1")
     p.mul("w3", "hl3", "k_ms")
     p.sub("h2a", "hist2", "tail")
     p.add("h2b", "h2a", "hl2")
     p.mul("w2", "h2b", "k_ms")
-    p.mul("w1", "hist1", "k_ms")
+    p.add("h1b", "hist1", "hl1")
+    p.mul("w1", "h1b", "k_ms")
     p.load_state("u3", "u3")
     p.load_state("u2", "u2")
     p.load_state("u1", "u1")
@@ -411,7 +415,8 @@ def kalman_step():
     p.mul("bd", "beta", "den")
     p.mul("S2b", "bd", "S2")
     p.rcp("r2", "S2b")
-    p.mul("Tn", "lenn", "k_ms")
+    p.add("lw", "lenn", "wait")
+    p.mul("Tn", "lw", "k_ms")
     p.mul("bt", "bd", "tau_1")
     p.sub("i2", "num", "bt")
     p.mul("g", "i2", "r2")
@@ -434,7 +439,8 @@ def kalman_step():
                        ("Prr", "nr", "Ptr")):
         p.mul("e" + name, n, m + "_1")
         p.sub(name + "_2", name + "_1", "e" + name)
-    # New rates: predict to where they take effect and steer the phases out over the next interval
+    # New rates: predict to where they take effect and steer the phases out until the next rates
+    # take effect, over the wait and the next interval
     p.rcp("rT", "Tn")
     p.load_state("u2b", "u2")
     p.load_state("u1b", "u1")
@@ -473,12 +479,14 @@ def kalman_step():
     p.fix("cf", "y")
     p.fix_offset("cr", "z")
     p.rates("cf", "cr")
+    p.mul("Wk", "wait", "k_ms")
+    p.add("Tw", "Th", "Wk")
     for word, name in (("tau", "tau_2"), ("phi", "phi_2"), ("f", "f_2"), ("r", "r_2"),
                        ("Ptt", "Ptt_2"), ("Ptp", "Ptp_2"), ("Ptf", "Ptf_2"), ("Ptr", "Ptr_2"),
                        ("Ppp", "Ppp_2"), ("Ppf", "Ppf_2"), ("Ppr", "Ppr_2"), ("Pff", "Pff_2"),
                        ("Pfr", "Pfr_2"), ("Prr", "Prr_2"), ("u3", "u2b"), ("u2", "u1b"),
                        ("u1", "u"), ("c3", "c2b"), ("c2", "c1b"), ("c1", "cn"),
-                       ("Tl", "Th"), ("hl3", "hist3"), ("hl2", "tail")):
+                       ("Tl", "Tw"), ("hl3", "hist3"), ("hl2", "tail"), ("hl1", "wait")):
         p.store(word, name)
     p.end()
     return p
@@ -638,7 +646,8 @@ endmodule
         names = sorted(program.values)
         model.append(f"static function void model_{program.name.lower()}(input word_t st[32], "
                      "input slot_t slot, input word_t glob[9], input packet_t packet, input word_t ep,")
-        model.append("    input word_t len, input word_t lenn, input word_t spacing, input word_t hist3, input word_t hist2,")
+        model.append("    input word_t len, input word_t lenn, input word_t wait_ms, input word_t spacing, input word_t hist3,")
+        model.append("    input word_t hist2,")
         model.append("    input word_t hist1, input word_t lead2, input word_t lead1, input word_t tail,")
         model.append("    input program_run run,")
         model.append("    inout word_t next_words[32], inout outcome_t result);")

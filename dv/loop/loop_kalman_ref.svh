@@ -1,7 +1,8 @@
 // Kalman programs as reference functions, written by scripts/loop_kalman_program.py
 
 static function void model_kalmanenter(input word_t st[32], input slot_t slot, input word_t glob[9], input packet_t packet, input word_t ep,
-    input word_t len, input word_t lenn, input word_t spacing, input word_t hist3, input word_t hist2,
+    input word_t len, input word_t lenn, input word_t wait_ms, input word_t spacing, input word_t hist3,
+    input word_t hist2,
     input word_t hist1, input word_t lead2, input word_t lead1, input word_t tail,
     input program_run run,
     inout word_t next_words[32], inout outcome_t result);
@@ -38,10 +39,12 @@ static function void model_kalmanenter(input word_t st[32], input slot_t slot, i
   next_words[23] = Th;
   next_words[24] = hist3;
   next_words[25] = tail;
+  next_words[26] = 32'h0000_0000;
 endfunction
 
 static function void model_kalman(input word_t st[32], input slot_t slot, input word_t glob[9], input packet_t packet, input word_t ep,
-    input word_t len, input word_t lenn, input word_t spacing, input word_t hist3, input word_t hist2,
+    input word_t len, input word_t lenn, input word_t wait_ms, input word_t spacing, input word_t hist3,
+    input word_t hist2,
     input word_t hist1, input word_t lead2, input word_t lead1, input word_t tail,
     input program_run run,
     inout word_t next_words[32], inout outcome_t result);
@@ -54,31 +57,32 @@ static function void model_kalman(input word_t st[32], input slot_t slot, input 
   word_t Qpp, Qpr, Qrr, Qtf, Qtp, Qtr, Qtt, Rcode;
   word_t Rp, Rphase, Rt, S1, S2, S2b, Sf, Sg;
   word_t T, T3, T3s, T3t, T4, T4e, T5, T5t;
-  word_t Th, Tl, Tn, Tnh, Tua, adv, b1, b2;
-  word_t bd, beta, bt, c1, c1b, c2, c2b, c3;
-  word_t cadv, cc, cf, cm, cn, cr, cs1, dPff;
-  word_t dPfr, dPpf, dPpp, dPpr, dPrr, dPtf, dPtp, dPtr;
-  word_t dPtt, den, df, dim, dr, dre, ds, ds1;
-  word_t ds2, e1, e2, e3, ePff, ePfr, ePpf, ePpp;
-  word_t ePpr, ePrr, ePtf, ePtp, ePtr, ePtt, ei, er;
-  word_t es, es1, f, f_1, f_2, f_p, fm, fm1;
-  word_t fr, g, g2, gp1, gp2, gpg, h2a, h2b;
-  word_t hl2, hl3, i1, i2, kf, kp, kr, kt;
-  word_t lc1, lc2, lead, li, lp1, lp2, lr, n1;
-  word_t n2, n3, nf, np, nr, nt, num, pc;
-  word_t pf1, pf2, pf3, ph1, phi, phi_1, phi_2, phi_p;
-  word_t pi, pp1, pp2, pp3, pr, pr1, q, q1;
-  word_t q2, q3, q4, q5, q6, q7, q8, qa;
-  word_t r, r1, r2, rT, r_1, r_2, rc1, rc2;
-  word_t rc3, rc4, rp1, rp2, rp3, rp4, sa1, sa2;
-  word_t sadv, sf1, sf2, sf3, sf4, sfr, ta1, tau;
-  word_t tau_1, tau_2, tau_p, tf1, tf2, tf3, tf4, tp1;
-  word_t tp2, tp3, tp4, tp5, tr1, tr2, ts, ts1;
-  word_t tt1, tt2, tt3, tt4, tt5, u, u1, u1b;
-  word_t u2, u2b, u3, ua, ua1, ua2, uf, uf1;
-  word_t uf2, uft, up, up1, up2, ut, ut1, ut2;
-  word_t v1, v2, w1, w2, w3, xf, xp, xr;
-  word_t xt, y, yf, yp, yr, yt, z;
+  word_t Th, Tl, Tn, Tnh, Tua, Tw, Wk, adv;
+  word_t b1, b2, bd, beta, bt, c1, c1b, c2;
+  word_t c2b, c3, cadv, cc, cf, cm, cn, cr;
+  word_t cs1, dPff, dPfr, dPpf, dPpp, dPpr, dPrr, dPtf;
+  word_t dPtp, dPtr, dPtt, den, df, dim, dr, dre;
+  word_t ds, ds1, ds2, e1, e2, e3, ePff, ePfr;
+  word_t ePpf, ePpp, ePpr, ePrr, ePtf, ePtp, ePtr, ePtt;
+  word_t ei, er, es, es1, f, f_1, f_2, f_p;
+  word_t fm, fm1, fr, g, g2, gp1, gp2, gpg;
+  word_t h1b, h2a, h2b, hl1, hl2, hl3, i1, i2;
+  word_t kf, kp, kr, kt, lc1, lc2, lead, li;
+  word_t lp1, lp2, lr, lw, n1, n2, n3, nf;
+  word_t np, nr, nt, num, pc, pf1, pf2, pf3;
+  word_t ph1, phi, phi_1, phi_2, phi_p, pi, pp1, pp2;
+  word_t pp3, pr, pr1, q, q1, q2, q3, q4;
+  word_t q5, q6, q7, q8, qa, r, r1, r2;
+  word_t rT, r_1, r_2, rc1, rc2, rc3, rc4, rp1;
+  word_t rp2, rp3, rp4, sa1, sa2, sadv, sf1, sf2;
+  word_t sf3, sf4, sfr, ta1, tau, tau_1, tau_2, tau_p;
+  word_t tf1, tf2, tf3, tf4, tp1, tp2, tp3, tp4;
+  word_t tp5, tr1, tr2, ts, ts1, tt1, tt2, tt3;
+  word_t tt4, tt5, u, u1, u1b, u2, u2b, u3;
+  word_t ua, ua1, ua2, uf, uf1, uf2, uft, up;
+  word_t up1, up2, ut, ut1, ut2, v1, v2, w1;
+  word_t w2, w3, xf, xp, xr, xt, y, yf;
+  word_t yp, yr, yt, z;
   /* verilator no_inline_task */
   T = run.fmul(len, 32'h3A83_126F);
   Tl = st[23];
@@ -89,11 +93,13 @@ static function void model_kalman(input word_t st[32], input slot_t slot, input 
   A = slot[8];
   hl3 = st[24];
   hl2 = st[25];
+  hl1 = st[26];
   w3 = run.fmul(hl3, 32'h3A83_126F);
   h2a = run.fsub(hist2, tail);
   h2b = run.fadd(h2a, hl2);
   w2 = run.fmul(h2b, 32'h3A83_126F);
-  w1 = run.fmul(hist1, 32'h3A83_126F);
+  h1b = run.fadd(hist1, hl1);
+  w1 = run.fmul(h1b, 32'h3A83_126F);
   u3 = st[19];
   u2 = st[18];
   u1 = st[17];
@@ -277,7 +283,8 @@ static function void model_kalman(input word_t st[32], input slot_t slot, input 
   bd = run.fmul(beta, den);
   S2b = run.fmul(bd, S2);
   r2 = run.frcp(S2b);
-  Tn = run.fmul(lenn, 32'h3A83_126F);
+  lw = run.fadd(lenn, wait_ms);
+  Tn = run.fmul(lw, 32'h3A83_126F);
   bt = run.fmul(bd, tau_1);
   i2 = run.fsub(num, bt);
   g = run.fmul(i2, r2);
@@ -353,6 +360,8 @@ static function void model_kalman(input word_t st[32], input slot_t slot, input 
   cr = to_integer(z, 1'b1);
   result.carrier_freq = cf;
     result.code_rate = cr;
+  Wk = run.fmul(wait_ms, 32'h3A83_126F);
+  Tw = run.fadd(Th, Wk);
   next_words[3] = tau_2;
   next_words[4] = phi_2;
   next_words[5] = f_2;
@@ -373,9 +382,10 @@ static function void model_kalman(input word_t st[32], input slot_t slot, input 
   next_words[22] = c2b;
   next_words[21] = c1b;
   next_words[20] = cn;
-  next_words[23] = Th;
+  next_words[23] = Tw;
   next_words[24] = hist3;
   next_words[25] = tail;
+  next_words[26] = wait_ms;
   result.next.frequency = f_2;
   result.next.rate = r_2;
   result.next.bias = phi_2;
@@ -384,7 +394,8 @@ static function void model_kalman(input word_t st[32], input slot_t slot, input 
 endfunction
 
 static function void model_kalmanleave(input word_t st[32], input slot_t slot, input word_t glob[9], input packet_t packet, input word_t ep,
-    input word_t len, input word_t lenn, input word_t spacing, input word_t hist3, input word_t hist2,
+    input word_t len, input word_t lenn, input word_t wait_ms, input word_t spacing, input word_t hist3,
+    input word_t hist2,
     input word_t hist1, input word_t lead2, input word_t lead1, input word_t tail,
     input program_run run,
     inout word_t next_words[32], inout outcome_t result);

@@ -42,6 +42,16 @@ package loop_model_pkg;
     return round_real(real'(value) / real'(longint'(1) << shift));
   endfunction
 
+  // Milliseconds from the end of a packet's interval to the next interval start on the grid of a slot
+  // with the given NH phase and interval length, as the integration unit places intervals
+  function automatic int interval_wait(epoch_t last_epoch, int nh_phase, int length_ms);
+    epoch_t next_epoch = last_epoch + 1;
+    int phase = nh_phase >= 20 ? nh_phase - 20 : nh_phase;
+    int position = int'((longint'(next_epoch) + longint'(phase)) % 20);
+    int step = length_ms > 20 ? 20 : length_ms;
+    return (step - position % step) % step;
+  endfunction
+
   // Track every arithmetic result for the fault rule
   class program_run;
     bit fault;
@@ -172,16 +182,18 @@ package loop_model_pkg;
 
     // One packet job on the channel's full loop state, switch programs included. A job that faults
     // keeps the state words that its switch program stored before the fault. The Kalman step covers
-    // the next interval, of the packet's own length unless another is given.
+    // the next interval, of the packet's own length unless another is given. An NH phase is given
+    // when the next interval runs under the other slot, and then sets the wait before it.
     static function outcome_t run_job(slot_t slot, word_t glob[9], int loop_type, int spacing_sixteenths,
                                          inout word_t words[32], inout bit kalman_active, input packet_t packet,
-                                         input int next_length_ms = -1);
+                                         input int next_length_ms = -1, input int next_nh_phase = -1);
       outcome_t result;
       program_run run;
       word_t next_words[32];
       word_t ep;
       word_t len;
       word_t lenn;
+      word_t wait_ms;
       word_t spacing;
       word_t hist3, hist2, hist1, lead2, lead1, tail;
       slot_t cb_slot;
@@ -197,6 +209,10 @@ package loop_model_pkg;
       ep = packet.disc_valid.pll ? scaled(int'(packet.pll_error), 16) : 32'd0;
       len = round_real(real'(packet.length_ms));
       lenn = next_length_ms < 0 ? len : round_real(real'(next_length_ms));
+      wait_ms = 32'd0;
+      if (next_length_ms >= 0 && next_nh_phase >= 0) begin
+        wait_ms = round_real(real'(interval_wait(packet.epoch, next_nh_phase, next_length_ms)));
+      end
       spacing = round_real(real'(spacing_sixteenths) / 16.0);
       if (packet.length_ms < 2) begin
         hist3 = 32'h3F00_0000;
@@ -215,7 +231,7 @@ package loop_model_pkg;
       end
       if (loop_type == 3) begin
         if (!kalman_active) begin
-          model_kalmanenter(words, slot, glob, packet, ep, len, lenn, spacing, hist3, hist2, hist1, lead2, lead1, tail, run,
+          model_kalmanenter(words, slot, glob, packet, ep, len, lenn, wait_ms, spacing, hist3, hist2, hist1, lead2, lead1, tail, run,
                             next_words, result);
           if (run.fault) begin
             result.fault = 1;
@@ -223,7 +239,7 @@ package loop_model_pkg;
           end
           words = next_words;
         end
-        model_kalman(words, slot, glob, packet, ep, len, lenn, spacing, hist3, hist2, hist1, lead2, lead1, tail, run,
+        model_kalman(words, slot, glob, packet, ep, len, lenn, wait_ms, spacing, hist3, hist2, hist1, lead2, lead1, tail, run,
                      next_words, result);
         result.fault = run.fault;
         if (!run.fault) begin
@@ -233,7 +249,7 @@ package loop_model_pkg;
         return result;
       end
       if (kalman_active) begin
-        model_kalmanleave(words, slot, glob, packet, ep, len, lenn, spacing, hist3, hist2, hist1, lead2, lead1, tail, run,
+        model_kalmanleave(words, slot, glob, packet, ep, len, lenn, wait_ms, spacing, hist3, hist2, hist1, lead2, lead1, tail, run,
                           next_words, result);
         if (run.fault) begin
           result.fault = 1;

@@ -413,6 +413,14 @@ module tb_loop;
     return int'(packet.length_ms);
   endfunction
 
+  // NH phase of the slot after a packet when it is not the packet's own, else -1. No test writes
+  // word 57, so the phase is its reset value.
+  function automatic int next_nh_phase(channel_model_t model, packet_t packet);
+    logic slot = packet.generation[0];
+    if (model.switch_slot != slot && model.filled[!slot]) return int'(page_reset_value(PageSeqNhPhase));
+    return -1;
+  endfunction
+
   task automatic switch_channel(channel_t channel, generation_t generation, task_num_t task_num, bit started);
     wait_channel(channel);
     done_needed[channel]++;
@@ -676,7 +684,8 @@ module tb_loop;
     outcome = loop_reference::run_job(job_slot(model, slot), globals,
                                       model.filled[slot] ? effective_type(model, slot) : 0,
                                       model.filled[slot] ? model.spacing[slot] : 8, model.words,
-                                      model.kalman_active, packet, next_length(model, packet));
+                                      model.kalman_active, packet, next_length(model, packet),
+                                      next_nh_phase(model, packet));
     return outcome.fault;
   endfunction
 
@@ -698,7 +707,8 @@ module tb_loop;
       outcome = loop_reference::run_job(job_slot(model, slot), globals,
                         model.filled[slot] ? effective_type(model, slot) : 0,
                         model.filled[slot] ? model.spacing[slot] : 8, channels[packet.channel].words,
-                        channels[packet.channel].kalman_active, packet, next_length(model, packet));
+                        channels[packet.channel].kalman_active, packet, next_length(model, packet),
+                        next_nh_phase(model, packet));
       flags = {13'd0, outcome.unsupported, 1'b0, outcome.fault};
       if (outcome.fault) begin
         if (!optional) begin

@@ -49,11 +49,11 @@ endtask
 // Run the model of one job on a copy of the channel, leaving the channel as it is
 function automatic outcome_t window_predict(channel_model_t model, logic slot, packet_t packet,
                                             output word_t words[32], output bit kalman_active,
-                                            input int next_length_ms = -1);
+                                            input int next_length_ms = -1, input int next_nh_phase = -1);
   words = model.words;
   kalman_active = model.kalman_active;
   return loop_reference::run_job(model.slots[slot], globals, effective_type(model, slot),
-                                 model.spacing[slot], words, kalman_active, packet, next_length_ms);
+                                 model.spacing[slot], words, kalman_active, packet, next_length_ms, next_nh_phase);
 endfunction
 
 // Compare a job's rate write, or its absence after a fault, against the model
@@ -133,7 +133,8 @@ task automatic window_commit(int offset, int decode_delay, inout int unsigned ch
   if (window_switch_cycle < window_take_cycle) window_switched_first++;
   expected_first = window_predict(channels[WindowChannel], slot, first, words, kalman_active,
                                   window_switch_cycle < window_take_cycle
-                                  ? slot_length(channels[WindowChannel], !slot) : -1);
+                                  ? slot_length(channels[WindowChannel], !slot) : -1,
+                                  window_switch_cycle < window_take_cycle ? 0 : -1);
   if (!expected_first.fault) begin
     channels[WindowChannel].words = words;
     channels[WindowChannel].kalman_active = kalman_active;

@@ -1216,6 +1216,15 @@ package chp_retune_tests;
                           : ref_track_idu_pkg::data_length(data_ms);
     endfunction
 
+    // NH phase of the slot of the channel's last switch when the packet belongs to the other slot,
+    // which places the next interval on its grid, or -1 when it stays
+    function int next_phase(int channel, generation_t generation);
+      logic [31:0] phase_word;
+      if (!switched[channel] || switched_generation[channel][0] == generation[0]) return -1;
+      phase_word = slots.word(channel, switched_generation[channel], PageSeqNhPhase);
+      return int'(phase_word[NhPhaseLsb+:NhPhaseWidth]);
+    endfunction
+
     virtual function void packet(packet_t item);
       ref_track_loop_job job;
       loop_model_pkg::slot_t slot;
@@ -1249,7 +1258,8 @@ package chp_retune_tests;
         words[2] = loop.channels[channel].v;
       end
       result = loop_model_pkg::loop_reference::run_job(slot, globals, loop_type, spacing, words, kalman_active, item,
-                                                        next_length(channel, item.generation));
+                                                        next_length(channel, item.generation),
+                                                        next_phase(channel, item.generation));
       if (loop_type == int'(LoopKalman)) kalman_jobs++;
       if (loop_type == int'(LoopKalman) && item.length_ms > 1) long_jobs++;
       if (job.outcome == JobUnsupported) begin

@@ -32,7 +32,7 @@ module chp_loop_cfg_store
   localparam int unsigned CopyCountWidth = $clog2(StoredSlotWords + 1);
 
   // Loop words 54 and 55 are reserved and not kept, and their slot words hold the integration
-  // control word
+  // control word and the NH phase word
   localparam page_word_t KeptLoopLast = 6'd53;
 
   typedef logic [AddressWidth-1:0] address_t;
@@ -76,6 +76,8 @@ module chp_loop_cfg_store
       return PageSeqStage;
     end else if (word == SlotIntegCtrl) begin
       return PageIntegCtrl;
+    end else if (word == SlotNhPhase) begin
+      return PageSeqNhPhase;
     end
     return GroupLoopFirst + page_word_t'(word);
   endfunction
@@ -96,6 +98,8 @@ module chp_loop_cfg_store
       map_word = SlotSeqStage;
     end else if (cfg.access.word == PageIntegCtrl) begin
       map_word = SlotIntegCtrl;
+    end else if (cfg.access.word == PageSeqNhPhase) begin
+      map_word = SlotNhPhase;
     end else begin
       map_valid = 1'b0;
     end

@@ -48,9 +48,9 @@ package chp_loop_pkg;
   localparam state_word_t StateKalmanFirst = 5'd3;
   localparam state_word_t StateKalmanLast = 5'd16;
 
-  // Slot word k holds page word 40 + k up to word 53, then the integration control word in place of
-  // the reserved words 54 and 55, the two start rates, the correlator control word and the tracking
-  // stage word
+  // Slot word k holds page word 40 + k up to word 53, then the integration control word and the NH
+  // phase word in place of the reserved words 54 and 55, the two start rates, the correlator control
+  // word and the tracking stage word
   localparam slot_word_t SlotLoopCtrl = 5'd0;
   localparam slot_word_t SlotFllGain1 = 5'd1;
   localparam slot_word_t SlotFllGain2 = 5'd2;
@@ -63,6 +63,7 @@ package chp_loop_pkg;
   localparam slot_word_t SlotFllAssistGain2 = 5'd9;
   localparam slot_word_t SlotDllGain2 = 5'd10;
   localparam slot_word_t SlotIntegCtrl = 5'd14;
+  localparam slot_word_t SlotNhPhase = 5'd15;
   localparam slot_word_t SlotCarrierFreq = 5'd16;
   localparam slot_word_t SlotCodeRate = 5'd17;
   localparam slot_word_t SlotCorrCtrl = 5'd18;
@@ -132,6 +133,7 @@ package chp_loop_pkg;
   localparam operand_t OperandTail = 7'd60;
   localparam operand_t OperandLead1 = 7'd61;
   localparam operand_t OperandLengthNext = 7'd62;
+  localparam operand_t OperandWait = 7'd63;
   localparam operand_t OperandGlobalFirst = 7'd64;
   localparam operand_t OperandHandoffEarly = 7'd80;
   localparam operand_t OperandHandoffLate = 7'd81;
@@ -199,8 +201,8 @@ package chp_loop_pkg;
   localparam program_address_t ProgramSeed = 10'd144;
   localparam program_address_t ProgramHandoff = 10'd176;
   localparam program_address_t ProgramKalmanEnter = 10'd512;
-  localparam program_address_t ProgramKalman = 10'd543;
-  localparam program_address_t ProgramKalmanLeave = 10'd839;
+  localparam program_address_t ProgramKalman = 10'd544;
+  localparam program_address_t ProgramKalmanLeave = 10'd846;
 
   // Registers the loop record reads after every program
   localparam register_t RegFrequencyNext = 5'd26;

@@ -76,11 +76,13 @@ module chp_loop_sequencer
   localparam int unsigned SmallWidth = 16;
   localparam int unsigned SmallZeroWidth = $clog2(SmallWidth + 2);
   localparam int unsigned RecordSequenceWidth = 16;
+  localparam logic [4:0] Nh20Chips = 5'd20;
 
   localparam logic [31:0] CorrCtrlReset = page_reset_value(PageCorrCtrl);
 
   typedef enum logic [3:0] {
     SeqIdle,
+    SeqNextPhase,
     SeqNextStage,
     SeqNextInteg,
     SeqSpacing,
@@ -102,6 +104,9 @@ module chp_loop_sequencer
   logic [PilotMsWidth-1:0] next_pilot_ms;
   logic [StageCombineWidth-1:0] next_combine;
   logic [6:0] next_length;
+  logic [4:0] next_epoch_position;
+  logic [4:0] next_position;
+  logic [4:0] next_wait;
   logic killed;
   logic killed_now;
   logic [31:0] loop_ctrl;
@@ -131,6 +136,7 @@ module chp_loop_sequencer
   float_t operand_lead_2;
   float_t operand_lead_1;
   float_t operand_tail;
+  float_t operand_wait;
   logic [NumChannels-1:0] kalman_active;
   logic job_kalman;
   program_address_t dispatch_program;
@@ -264,6 +270,7 @@ module chp_loop_sequencer
       OperandDll: return operand_dll;
       OperandLength: return operand_length;
       OperandLengthNext: return next_read ? length_to_float(next_length) : operand_length;
+      OperandWait: return operand_wait;
       OperandMs: return ConstMs;
       OperandRate: return ConstRate;
       OperandHz: return ConstHz;
@@ -344,11 +351,12 @@ module chp_loop_sequencer
   // Loads and stores of the job's slot and loop state
   assign cfg_read_enable = (!rst && (state == SeqSpacing || state == SeqStage || state == SeqControl)
                            && control_read) || (issue && instruction.opcode == OpLoadCfg)
-                           || (!rst && (state == SeqNextStage || state == SeqNextInteg));
+                           || (!rst && (state == SeqNextPhase || state == SeqNextStage || state == SeqNextInteg));
   assign cfg_read_channel = current.packet.channel;
-  assign cfg_read_slot = current_slot ^ (state == SeqNextStage || state == SeqNextInteg);
+  assign cfg_read_slot = current_slot ^ (state == SeqNextPhase || state == SeqNextStage || state == SeqNextInteg);
   always_comb begin
     case (state)
+      SeqNextPhase: cfg_read_word = SlotNhPhase;
       SeqNextStage: cfg_read_word = SlotSeqStage;
       SeqNextInteg: cfg_read_word = SlotIntegCtrl;
       SeqSpacing: cfg_read_word = SlotCorrCtrl;
@@ -517,11 +525,12 @@ module chp_loop_sequencer
           rates_written <= 1'b0;
           killed <= abort_valid && abort_channel == job.packet.channel;
           if (job_valid && !cfg_lock_copying) begin
-            state <= next_read_now ? SeqNextStage : SeqSpacing;
+            state <= next_read_now ? SeqNextPhase : SeqSpacing;
           end else if (handoff_valid) begin
             state <= SeqControl;
           end
         end
+        SeqNextPhase: state <= SeqNextStage;
         SeqNextStage: state <= SeqNextInteg;
         SeqNextInteg: state <= SeqSpacing;
         SeqSpacing: state <= SeqStage;
@@ -572,6 +581,18 @@ module chp_loop_sequencer
         control_read <= job_valid
                         && (job.seed || filled[job.packet.channel][job.packet.generation[0]]);
       end
+      SeqNextPhase: begin
+        next_epoch_position <= epoch_mod20(current.packet.epoch + 1'b1);
+      end
+      SeqNextStage: begin
+        logic [4:0] phase;
+        logic [5:0] position;
+        phase = cfg_read_data[NhPhaseLsb+:NhPhaseWidth];
+        if (phase >= Nh20Chips) phase = phase - Nh20Chips;
+        position = 6'(next_epoch_position) + 6'(phase);
+        if (position >= 6'(Nh20Chips)) position = position - 6'(Nh20Chips);
+        next_position <= 5'(position);
+      end
       SeqNextInteg: begin
         next_data_ms  <= cfg_read_data[StageDataMsLsb+:DataMsWidth];
         next_pilot_ms <= cfg_read_data[StagePilotMsLsb+:PilotMsWidth];
@@ -592,6 +613,7 @@ module chp_loop_sequencer
       SeqStage: begin
         current_spacing <= control_read ? cfg_read_data[SpacingLsb+:SpacingWidth]
                                         : CorrCtrlReset[SpacingLsb+:SpacingWidth];
+        next_wait <= next_read ? interval_wait_ms(next_position, next_length) : '0;
       end
       SeqControl: begin
         current_override <= control_read ? {
@@ -614,6 +636,7 @@ module chp_loop_sequencer
         ) : FloatZero;
         operand_length <= small_to_float(SmallWidth'(current.packet.length_ms), 0);
         operand_spacing <= small_to_float(SmallWidth'(current_spacing), SpacingFractionBits);
+        operand_wait <= small_to_float(SmallWidth'(next_wait), 0);
         if (current.packet.length_ms < 7'd2) begin
           operand_history_3 <= ConstHalf;
           operand_history_2 <= ConstHalf;
