@@ -619,8 +619,7 @@ unit offers it about 60 cycles after that dump. The switch is therefore in when 
 packet is taken. A switch that arrives after the take is not seen by the job, which then assumes
 that the length stays and that no wait follows. The loop checker asserts the order: a switch to
 the generation after that of a job which did not see it must not arrive within 40,000 cycles of
-that job's take, which is less than the half of a millisecond that separates two boundaries of a
-channel. The engine's own testbench offers switches and packets in any order and builds without
+that job's take, which is less than half the 81,840 cycles between two boundaries of a channel. The engine's own testbench offers switches and packets in any order and builds without
 this assertion.
 
 When the switch lands inside an interval of the old generation, the integration unit discards that
@@ -700,8 +699,9 @@ and bit disagree runs a switch program first, in the same job:
 * Into the filter (``KalmanEnter``): ``tau`` and ``phi`` are zero, ``f`` is ``w`` and ``r`` is ``a`` (zero
   unless a third-order PLL or the FLL has moved it), ``P`` is diagonal with ``LoopInitCode`` to
   ``LoopInitRate``, the carrier history ``u1`` to ``u3`` is ``w`` and the code history ``c1`` to ``c3``
-  is ``v + A w``. Words 23 to 25 take the packet's own ``T/2``, ``hist3`` and ``tail``, so the first
-  step assumes that the interval before it had the same length. The Kalman step then runs on this
+  is ``v + A w``. Words 23 to 25 take the packet's own ``T/2``, ``hist3`` and ``tail`` and word 26
+  a wait of 0, so the first step assumes that the interval before it had the same length and
+  adjoined it. The Kalman step then runs on this
   state.
 * Out of the filter (``KalmanLeave``): ``w`` is ``f``, ``a`` is ``r`` and ``v`` is ``c1 - A u1``. The
   program of the new loop type then runs on these words.
@@ -987,17 +987,20 @@ any program reads, so no job reads a word left by an earlier task or by the powe
      - ``c1``, ``c2``, ``c3``: code Doppler written by the last three Kalman jobs, newest first
      - chips/s
    * - 23
-     - ``T'/2``, half the interval of the last Kalman step
+     - ``T'/2 + W'``, half the interval of the last Kalman step and the wait after it
      - s
    * - 24, 25
      - ``hl3``, ``hl2``: ``hist3`` and ``tail`` of the last Kalman step
      - ms
-   * - 26 to 31
+   * - 26
+     - ``hl1``: the wait ``W'`` after the last Kalman step
+     - ms
+   * - 27 to 31
      - Reserved, never read
      -
 
 A switch between the FLL and the PLL keeps ``w`` and ``a``. The integrators do not step, but the
-first PLL job adds ``G1 * ep`` to the carrier frequency. Words 3 to 25 are written by the switch into
+first PLL job adds ``G1 * ep`` to the carrier frequency. Words 3 to 26 are written by the switch into
 the Kalman filter before any job reads them (see `Loop switches`_).
 
 At the hand-over from the FLL to a second-order PLL, ``w`` carries the FLL's residual frequency error
@@ -1321,7 +1324,7 @@ runs the two that measure these figures alone. The targets are the specification
      - ``loop_jitter``
    * - Longest packet job from its start to its rate write
      - 64 cycles
-     - 54 cycles (FLL), 59 cycles (any job outside the Kalman filter, 57 without the reads of `Next interval`_)
+     - 54 cycles (FLL), 60 cycles (any job outside the Kalman filter, 57 without the reads of `Next interval`_)
      - ``loop_load``, ``loop_function``
    * - 48 packets of 1 ms FLL jobs arriving together just after a handoff has started, last rate
        write after the first packet
@@ -1348,11 +1351,11 @@ runs the two that measure these figures alone. The targets are the specification
      - ``loop_handoff``
    * - Longest Kalman step from its start to its rate write (with the switch program into the filter)
      - 1,200 cycles
-     - 503 cycles (546 cycles)
+     - 506 cycles (550 cycles)
      - ``loop_load``
    * - 48 Kalman steps of 1 ms arriving together, last rate write after the first packet
      - 81,840 cycles (1 ms)
-     - 25,323 cycles (31 %)
+     - 25,843 cycles (32 %)
      - ``loop_load``
    * - Kalman phase jitter at 36 dB-Hz and 31 dB-Hz, 3,000 updates, reset oscillator parameters,
        ``qa`` = 0.01 and measurement noise from the C/N0 (reported beside the PLL's, no target)
