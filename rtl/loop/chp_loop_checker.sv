@@ -157,7 +157,11 @@ module chp_loop_checker
     switch_valid && !switch_started && int'(switch_channel) < NumChannels && take_unswitched[switch_channel]
       && switch_generation == take_generation[switch_channel] + 1'b1
       |-> cycle_count - take_cycle[switch_channel] >= SwitchOrderCycles)
-  else $error("%m: switch of channel %0d arrived after the job of its last packet was taken", switch_channel);
+  else
+    $error(
+        "%m: switch of channel %0d arrived after the job of its last packet was taken",
+        switch_channel
+    );
 `endif
 
   // Check the job budgets, a Kalman step or a switch against the longer one
