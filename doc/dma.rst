@@ -15,6 +15,13 @@ never stalled. The record is taken into the source's landing register if that is
 the same cycle. Otherwise it is dropped, counted in the source's drop counter, and ``dropped`` is
 asserted for one cycle, one cycle after the ``valid`` of the lost record.
 
+The sequencer's source (index 6) holds its record instead. It keeps ``valid`` and the record until
+``ready`` is set, and the record is taken in the cycle in which both are set. The DMA sets ``ready``
+while the source's landing register is empty, and during a soft reset. A record of this source is
+therefore never dropped at a full landing register, and its drop counter stays at 0. In soft reset
+the record taken is dropped with ``dropped`` asserted one cycle later, as for every source. The DMA
+drives ``ready`` on every record interface with the same rule, and the other sources ignore it.
+
 A mover copies one landing register at a time into the source's region of the record buffer. The
 record buffer is one ``chp_ram_2p`` of 64-bit words that holds every region (32 records at the
 default depths) and the export buffer (16 beats), 272 words in two 2P 512x32 macros. The mover
@@ -71,7 +78,8 @@ The region depths are parameters of ``chp_dma``, and a source holds one record m
 register. A region must hold the longest burst of records its source produces faster than the DMA
 writes them (one record per nine cycles, or two per seventeen, while the AXI slave keeps up). A
 source must not present records closer than the mover can take them, 8 cycles for each source with
-a full landing register, or 56 cycles in the worst case. The time base spaces its records 32 cycles
+a full landing register, or 56 cycles in the worst case. The sequencer's source waits for ``ready``
+and needs no spacing. The time base spaces its records 32 cycles
 apart and the IDU and loop engine produce at most one record per 32 and 64 cycles, so only a burst
 from every source at once can cost a record.
 
@@ -405,7 +413,8 @@ Structure
    * - ``chp_dma``
      - ports, soft-reset sequence, the four rings, and the write index that a response advances
    * - ``chp_dma_records``
-     - landing registers, mover, record buffer RAM with the export buffer, slot kill bits
+     - landing registers with ``ready`` for the held source, mover, record buffer RAM with the export
+       buffer, slot kill bits
    * - ``chp_dma_arbiter``
      - round-robin choice of a source, look-ahead of the chosen ring's issue index, burst or discard
        decision, export burst start
@@ -562,7 +571,8 @@ its write response. It asserts that an abort is acknowledged only when no burst 
 the channel waits for its response (a soft reset excepted), and that no record of the channel is read
 for a burst after the acknowledgement until the channel's next start.
 
-The unit testbench ``tb_dma`` drives the seven sources with random records and bursts, answers the
+The unit testbench ``tb_dma`` drives the seven sources with random records and bursts, holding each
+record of the sequencer's source until ``ready`` and checking that no held record is dropped, answers the
 master from a memory model with random ready, response latency and injected error responses, and
 services the rings through the register window as firmware would. It checks every record read
 against the record sent (contents, source order, ring), the fill and error interrupts, and at the end

@@ -444,7 +444,8 @@ The commit port carries at most one commit, and channels are served lowest numbe
 An abort reaches the sequencer on its unit control port after the correlator array has stopped the
 channel. The sequencer drops the channel's due commit, handoff request and search request, moves
 the channel to manual, sends an event record if it was not manual, and acknowledges once no commit
-of that channel is waiting on its commit port. A commit that the register file takes during the
+of that channel is waiting on its commit port and every record built up to the abort, its own
+included, has been taken by the DMA (see `Record queue`_). A commit that the register file takes during the
 abort waits there until the abort has ended and then meets an idle channel. The register file
 clears the start of such a commit, so a start from before the abort never restarts the channel.
 The sequencer commits the manual word at the second millisecond tick after the abort, when the abort
@@ -463,8 +464,9 @@ Event records
 -------------
 
 Every transition in the stage machine table sends one event record to the DMA, including those that
-keep the stage (7, 9 and 14). Records never stall the sequencer. A record the DMA drops is counted
-in ``SeqRecordDrops``.
+keep the stage (7, 9 and 14). Records never stall the sequencer. They leave through a record queue
+(see `Record queue`_), and under normal traffic every record reaches the DMA. A record is lost only
+when the queue is full or the DMA is in soft reset, and each loss is counted in ``SeqRecordDrops``.
 
 .. list-table:: Sequencer event record (``RecordEvent``), 64-bit words
    :header-rows: 1
@@ -480,7 +482,8 @@ in ``SeqRecordDrops``.
      - 0
    * - 0
      - 31:16
-     - ``sequence_num``, sequencer records sent since reset, modulo 2^16 (the first is 0)
+     - ``sequence_num``, sequencer records built since reset, modulo 2^16 (the first is 0), so a
+       lost record leaves a gap
    * - 0
      - 39:32
      - ``task_num`` of the channel's last switch as forwarded by the register file, or of its last
@@ -534,6 +537,34 @@ in ``SeqRecordDrops``.
      - all
      - 0
 
+Record queue
+~~~~~~~~~~~~
+
+The engine writes each record into a queue of 64 records in a ``chp_ram_1p`` in the cycle of its
+transition, and the queue presents its oldest record on ``event_records``. The port is a valid and
+ready handshake. The sequencer holds ``valid`` and the record until the DMA sets ``ready``, and the
+record is taken in the cycle in which both are set. The DMA sets ``ready`` while the sequencer's
+landing register is empty, and during its soft reset, when it drops the record it takes and asserts
+``dropped`` one cycle later. A record is presented two cycles after its transition at the earliest,
+and the queue can present a record in every cycle.
+
+The engine builds at most one record per task, and a task takes at least three cycles. The largest
+burst is a millisecond sweep in which every channel changes stage, which builds 48 records in about
+150 cycles. Outside a sweep a channel changes stage at most a few times in a millisecond, and the
+DMA takes at least one sequencer record in every 63 cycles while the AXI slave keeps up with all
+seven sources. The queue therefore holds one whole sweep even if the DMA takes none of it, with 16
+records to spare for the events, results, commands and aborts served between its steps, and one
+record more waits on the port. A record built while the queue holds 64 records is lost. It is counted in
+``SeqRecordDrops`` and sets ``RecordDropped`` in ``SeqStatus``, and its ``sequence_num`` is skipped.
+So a loss takes a sweep of more than 64 records, or a DMA that has taken no record for a whole
+millisecond, which happens only under an AXI slave that holds off the writes or a stopped DMA.
+
+An abort acknowledge waits until every record built up to the abort, the abort's own record
+included, has been taken. The DMA discards those records under its abort mark, which the next
+start of the channel clears only after every unit has acknowledged. A later abort is not started
+while an acknowledge waits. The wait adds the time the DMA needs to take the queued records, which
+is a few cycles while the queue is empty and up to a few thousand cycles after a full sweep.
+
 Records after an abort
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -586,7 +617,7 @@ bits, and unlisted bits read as 0 and ignore writes.
      - ``SeqStatus``
      - W1C
      - 0
-     - Sticky bits: 0 ``RecordDropped``, 1 ``ResultDropped`` (a handoff or acquisition result that
+     - Sticky bits: 0 ``RecordDropped`` (an event record was lost), 1 ``ResultDropped`` (a handoff or acquisition result that
        matched no waiting channel), 2 ``CommandRefused``
    * - 0x08
      - ``SeqIrqEnable``
@@ -668,12 +699,13 @@ bits, and unlisted bits read as 0 and ignore writes.
      - ``SeqTransitions``
      - RO
      - 0
-     - Event records offered since reset, wraps at 2^32
+     - Event records built since reset, lost ones included, wraps at 2^32
    * - 0x64
      - ``SeqRecordDrops``
      - RO
      - 0
-     - Event records dropped by the DMA
+     - Event records lost at a full record queue or dropped by the DMA in soft reset, wraps at
+       2^32
 
 An interrupt pulse is raised when an enabled ``SeqStatus`` bit goes from clear to set. Any other
 offset answers with an error. The unit has no soft reset. Change the timeouts, limits and stage
@@ -733,7 +765,7 @@ Ports
      - Receiver sample index and millisecond ticks
    * - ``event_records``
      - ``chp_record_if.source``
-     - Event records to the DMA
+     - Event records to the DMA, each held until ``ready``
    * - ``csr``
      - ``chp_csr_if.unit``
      - Register window ``WindowSeq``
@@ -754,7 +786,8 @@ and the IDU wait at most a few tens of cycles. A millisecond tick that arrives b
 sweep has finished is counted, up to three, and served afterwards.
 
 The unit reports done for a switch one cycle after it arrives, and acknowledges an abort within a
-few cycles of it once its commit port holds no commit of the channel.
+few cycles of it once its commit port holds no commit of the channel and the DMA has taken every
+record built up to the abort.
 
 Area
 ----
@@ -815,7 +848,10 @@ The tests are in ``dv/seq`` and run with ``make test``. The unit testbench drive
 ``chp_seq`` itself (events, acquisition and handoff results, switches, aborts, the watched buses and
 the register window) and checks every commit, handoff request, search request and event record, and
 the control state of every channel, against a model of the stage machine written from this document
-(``dv/seq/seq_ref_pkg.sv``). Outputs see random backpressure and the DMA drops random records.
+(``dv/seq/seq_ref_pkg.sv``). Outputs see random backpressure, the record port is ready in 70 % of
+cycles, and the DMA side drops random records that it takes, as in its soft reset. Each record is
+checked against the model's numbers of the cycle after it was built, when it is taken, and
+``SeqRecordDrops`` against the drops and queue losses seen.
 Assertions are on and the state starts random. After each transfer into the unit, the testbench
 drives random data on the idle stream, so that a field read after its transfer is seen.
 
@@ -848,6 +884,12 @@ drives random data on the idle stream, so that a field read after its transfer i
        a second abort during that work, and a channel aborted twice without a start. The records must
        carry the abort's task number with ``AfterAbortBit`` up to the next start, and the task
        number of that start without it after it.
+   * - ``seq_record_burst``
+     - The record port is held while all 48 channels take a named result, and every record must stay
+       queued. The handoff timeouts of one sweep then overflow the queue, so 65 records are held and
+       the newest are lost and counted in ``SeqRecordDrops`` and ``RecordDropped``. Every held record
+       must arrive in order once the port is released. An abort whose record waits behind a held
+       sweep must not be acknowledged within 200 cycles, and must be acknowledged once the port runs.
    * - ``seq_top_handoff``
      - The single-antenna core at two slices, with the acquisition result and the handoff result
        forced onto the core's idle stream ends: named result, handoff start at the start sample,
