@@ -393,7 +393,13 @@ module tb_dma;
   int unsigned refused_seen = 0;
 
   for (genvar s = 0; s < NumSources; s++) begin : g_source
+    // The sequencer's source holds each record until ready, and is told of a drop one cycle after
+    // the record was taken
+    localparam bit Held = s == DmaSourceSeqEvent;
     int unsigned burst_left = 0;
+    longint unsigned held_id;
+    bit held_taken = 1'b0;
+    longint unsigned held_taken_id;
 
     initial begin
       sources[s].valid  = 1'b0;
@@ -401,23 +407,33 @@ module tb_dma;
     end
 
     always @(posedge clk) begin
-      // Check the drop report of the record sent last cycle
+      bit holding;
+
+      // Check the drop report of the record sent or taken last cycle
       if (!rst && sources[s].dropped) begin
-        if (!sent_valid_history[s][1]) begin
+        if (Held ? !held_taken : !sent_valid_history[s][1]) begin
           fail($sformatf("source %0d dropped without a record", s));
         end else begin
-          sent[sent_id_history[s][1]].dropped = 1'b1;
+          sent[Held ? held_taken_id : sent_id_history[s][1]].dropped = 1'b1;
           dropped_seen[s]++;
         end
       end
       if (rst && cycle > 1 && sources[s].dropped) begin
         fail($sformatf("source %0d dropped during hardware reset", s));
       end
+      if (Held && !rst && sources[s].valid && !sources[s].ready && sent[held_id].dropped) begin
+        fail($sformatf("source %0d: a held record was reported dropped", s));
+      end
+      held_taken = !rst && sources[s].valid && sources[s].ready;
+      held_taken_id = held_id;
+      holding = Held && !rst && sources[s].valid && !sources[s].ready;
 
       sent_id_history[s][1] = sent_id_history[s][0];
       sent_valid_history[s][1] = sent_valid_history[s][0];
       sent_valid_history[s][0] = 1'b0;
-      if ((traffic_on || flood) && (flood || burst_left != 0 || $urandom_range(
+      if (holding) begin
+        // Keep the record until the DMA takes it
+      end else if ((traffic_on || flood) && (flood || burst_left != 0 || $urandom_range(
               999
           ) < source_permille)) begin
         record_t record;
@@ -446,6 +462,7 @@ module tb_dma;
         sent[next_id] = entry;
         sent_id_history[s][0] = next_id;
         sent_valid_history[s][0] = 1'b1;
+        held_id = next_id;
         next_id++;
         sources[s].valid  <= 1'b1;
         sources[s].record <= record;

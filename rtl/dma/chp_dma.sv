@@ -87,6 +87,7 @@ module chp_dma
       | (DmaSources'(1) << DmaSourceDump) | (DmaSources'(1) << DmaSourceLoop)
       | (DmaSources'(1) << DmaSourceBitStream) | (DmaSources'(1) << DmaSourceSeqEvent);
   localparam logic [DmaSources-1:0] AfterAbortSources = DmaSources'(1) << DmaSourceSeqEvent;
+  localparam logic [DmaSources-1:0] HeldSources = DmaSources'(1) << DmaSourceSeqEvent;
   localparam int unsigned Depths[DmaSources] = '{
       MeasurementDepth,
       EventDepth,
@@ -116,6 +117,7 @@ module chp_dma
   // Sources and their FIFOs
   logic [NumSources-1:0] source_valid;
   record_t [NumSources-1:0] source_record;
+  logic [NumSources-1:0] source_ready;
   logic [NumSources-1:0] source_dropped;
   logic [NumSources-1:0] full_drop;
   logic [NumSources-1:0] fifo_pop_valid;
@@ -212,6 +214,13 @@ module chp_dma
   assign source_record[DmaSourceBitStream] = bit_stream_records.record;
   assign source_record[DmaSourceAcquisition] = acquisition_records.record;
   assign source_record[DmaSourceSeqEvent] = seq_event_records.record;
+  assign measurement_records.ready = source_ready[DmaSourceMeasurement];
+  assign timebase_event_records.ready = source_ready[DmaSourceEvent];
+  assign dump_records.ready = source_ready[DmaSourceDump];
+  assign loop_records.ready = source_ready[DmaSourceLoop];
+  assign bit_stream_records.ready = source_ready[DmaSourceBitStream];
+  assign acquisition_records.ready = source_ready[DmaSourceAcquisition];
+  assign seq_event_records.ready = source_ready[DmaSourceSeqEvent];
   assign measurement_records.dropped = source_dropped[DmaSourceMeasurement];
   assign timebase_event_records.dropped = source_dropped[DmaSourceEvent];
   assign dump_records.dropped = source_dropped[DmaSourceDump];
@@ -255,6 +264,7 @@ module chp_dma
       .Depths(Depths),
       .ChannelSources(ChannelSources),
       .AfterAbortSources(AfterAbortSources),
+      .HeldSources(HeldSources),
       .OccupancyWidth(OccupancyWidth),
       .ExportDepth(ExportDepth)
   ) records (
@@ -264,6 +274,7 @@ module chp_dma
       .accepting(accepting),
       .source_valid(source_valid),
       .source_record(source_record),
+      .source_ready(source_ready),
       .source_dropped(source_dropped),
       .full_drop(full_drop),
       .queued(fifo_pop_valid),

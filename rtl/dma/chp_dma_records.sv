@@ -9,6 +9,8 @@ module chp_dma_records
     parameter logic [NumSources-1:0] ChannelSources = '1,
     // Sources whose records with the after-abort flag belong to work begun after the abort
     parameter logic [NumSources-1:0] AfterAbortSources = '0,
+    // Sources that hold a record until ready, so that a full landing register drops nothing
+    parameter logic [NumSources-1:0] HeldSources = '0,
     // Wide enough for the deepest source and one record in the mover
     parameter int unsigned OccupancyWidth = 5,
     // Snapshot export beats held behind the record regions
@@ -24,6 +26,7 @@ module chp_dma_records
     // Records presented by the sources
     input  logic    [NumSources-1:0] source_valid,
     input  record_t [NumSources-1:0] source_record,
+    output logic    [NumSources-1:0] source_ready,
     output logic    [NumSources-1:0] source_dropped,
     output logic    [NumSources-1:0] full_drop,
 
@@ -146,17 +149,22 @@ module chp_dma_records
     assign next_killed[s] = ChannelSources[s] && slot_killed[next_slot[s]];
     assign occupancy[s] = OccupancyWidth'(count[s])
                           + OccupancyWidth'(moving && move_source == SourceWidth'(s));
-    assign full_drop[s] = source_valid[s] && accepting && !landing_take[s];
+    assign full_drop[s] = source_valid[s] && accepting && !landing_take[s] && !HeldSources[s];
     assign move_done[s] = moving && move_source == SourceWidth'(s) && move_beat == 3'(BeatsPerRecord - 1);
     assign room[s] = count[s] != CountWidth'(Depths[s]);
     assign queued[s] = count[s] != '0;
     assign queued_two[s] = count[s] >= CountWidth'(2);
 
+    // Offer a held source the landing register only while it is empty, which keeps ready off the
+    // kill lookup. In soft reset ready stays set, and the record is dropped as for any source.
+    assign source_ready[s] = !landing_full[s] || !accepting;
+
     always_ff @(posedge clk) begin
       if (rst) begin
         source_dropped[s] <= 1'b0;
       end else begin
-        source_dropped[s] <= source_valid[s] && !landing_take[s];
+        source_dropped[s] <= source_valid[s] && !landing_take[s]
+                             && (!HeldSources[s] || source_ready[s]);
       end
     end
 
