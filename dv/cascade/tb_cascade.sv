@@ -66,7 +66,9 @@ module tb_cascade
       if (dut.core.loop_records.valid) env.publish_record(3, dut.core.loop_records.record);
       if (dut.core.bit_stream_records.valid) env.publish_record(4, dut.core.bit_stream_records.record);
       if (dut.core.acquisition_records.valid) env.publish_record(5, dut.core.acquisition_records.record);
-      if (dut.core.seq_event_records.valid) env.publish_record(6, dut.core.seq_event_records.record);
+      if (dut.core.seq_event_records.valid && dut.core.seq_event_records.ready) begin
+        env.publish_record(6, dut.core.seq_event_records.record);
+      end
       if (dut.core.measurement_records.dropped) env.publish_record_dropped(0);
       if (dut.core.timebase_event_records.dropped) env.publish_record_dropped(1);
       if (dut.core.dump_records.dropped) env.publish_record_dropped(2);
@@ -116,7 +118,7 @@ module tb_cascade
       if (dut.core.idu_events.valid && dut.core.idu_events.ready) begin
         check_idu_event(dut.core.idu_events.payload);
       end
-      if (dut.core.seq_event_records.valid) records_offered++;
+      if (dut.core.seq_event_records.valid && dut.core.seq_event_records.ready) records_offered++;
       if (dut.core.seq_event_records.dropped) records_dropped++;
     end
   end
@@ -620,7 +622,7 @@ module tb_cascade
 
   stage_record_t records_cache[$];
   always @(posedge clk) begin
-    if (control.rst_n && dut.core.seq_event_records.valid) begin
+    if (control.rst_n && dut.core.seq_event_records.valid && dut.core.seq_event_records.ready) begin
       logic [63:0] word[4];
       record_header_t header;
       header = dut.core.seq_event_records.record.header;

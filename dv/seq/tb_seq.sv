@@ -14,6 +14,8 @@ module tb_seq
   string test_name;
   int unsigned ready_percent = 60;
   int unsigned drop_percent = 10;
+  int unsigned record_ready_percent = 70;
+  bit settle_records = 1;
   bit trace;
 
   always #5 clk = !clk;
@@ -98,12 +100,16 @@ module tb_seq
     time_bus.sample_index = '0;
   end
 
-  // Output backpressure and record drops
+  // Output backpressure, and record drops as of a DMA in soft reset, which takes and drops
+  bit record_take;
+
   always @(negedge clk) begin
     commits.ready <= $urandom_range(99) < ready_percent;
     handoff_requests.ready <= $urandom_range(99) < ready_percent;
     acq_requests.ready <= $urandom_range(99) < ready_percent;
-    records.dropped <= records.valid && $urandom_range(99) < drop_percent;
+    record_take = $urandom_range(99) < record_ready_percent;
+    records.ready <= record_take;
+    records.dropped <= records.valid && record_take && $urandom_range(99) < drop_percent;
   end
 
   // Random payloads for an idle stream, so that a field read after its transfer shows up
@@ -298,7 +304,28 @@ module tb_seq
     rates.valid = 0;
   endtask
 
-  // Expected outputs
+  // Expected outputs. A record is expected with the model's numbers of the cycle after the engine
+  // built it, and checked when the DMA side takes it from the queue.
+  typedef struct {
+    record_expect_t r;
+    generation_t generation;
+    task_num_t task_num;
+    bit after_abort;
+    rx_time_t time_stamp;
+  } built_record_t;
+
+  built_record_t records_built[$];
+  bit built_last;
+  bit overflow_last;
+  int unsigned overflows_seen = 0;
+  int unsigned drops_seen = 0;
+  int unsigned built_count = 0;
+
+  always @(posedge clk) begin
+    built_last <= !rst && dut.record_now;
+    overflow_last <= !rst && dut.record_overflow;
+  end
+
   handoff_request_t handoff_expect[$];
   handoff_request_t handoff_seen[$];
   seq_commit_t commit_seen[$];
@@ -352,38 +379,55 @@ module tb_seq
         end
       end
     end
-    if (!rst && records.valid) begin
+    if (rst) begin
+      records_built.delete();
+    end else if (built_last) begin
       record_expect_t r;
+      checks++;
+      if (model.records.size() == 0) begin
+        fail("record built that the model does not expect");
+      end else begin
+        built_record_t b;
+        r = model.records.pop_front();
+        b.r = r;
+        b.generation = r.header_fixed ? r.generation : model.channels[r.channel].generation;
+        b.task_num = r.header_fixed ? r.task_num : model.channels[r.channel].task_num;
+        b.after_abort = r.header_fixed ? r.after_abort : model.channels[r.channel].after_abort;
+        b.time_stamp = now;
+        built_count++;
+        if (overflow_last) overflows_seen++;
+        else records_built.push_back(b);
+      end
+    end
+    if (!rst && records.dropped) drops_seen++;
+    if (!rst && records.valid && records.ready) begin
       logic [63:0] word2;
       checks++;
       word2 = records.record.payload[0];
-      if (model.records.size() == 0) begin
+      if (records_built.size() == 0) begin
         fail($sformatf(
              "record for channel %0d cause %0d not expected",
              records.record.header.channel,
              word2[20:16]
              ));
       end else begin
-        generation_t generation;
-        task_num_t task_num;
-        bit after_abort;
-        r = model.records.pop_front();
-        generation = r.header_fixed ? r.generation : model.channels[r.channel].generation;
-        task_num = r.header_fixed ? r.task_num : model.channels[r.channel].task_num;
-        after_abort = r.header_fixed ? r.after_abort : model.channels[r.channel].after_abort;
+        built_record_t b;
+        record_expect_t r;
+        b = records_built.pop_front();
+        r = b.r;
         if (records.record.header.record_type != RecordEvent
             || records.record.header.channel != 8'(r.channel)
-            || records.record.header.generation != generation
-            || records.record.header.task_num != task_num
-            || records.record.header.flags != 16'(after_abort) << SeqAfterAbortBit
-            || records.record.time_stamp != now
+            || records.record.header.generation != b.generation
+            || records.record.header.task_num != b.task_num
+            || records.record.header.flags != 16'(b.after_abort) << SeqAfterAbortBit
+            || records.record.time_stamp != b.time_stamp
             || word2[3:0] != 4'(EventStageChange) || word2[10:8] != 3'(r.new_stage)
             || word2[14:12] != 3'(r.old_stage) || word2[15] != r.search_pending
             || word2[20:16] != 5'(r.cause) || word2[26:24] != 3'(r.step)
             || word2[35:32] != 4'(r.retries) || word2[43:40] != 4'(r.reacquisitions)
             || records.record.payload[1] != 64'(r.nh_phase)) begin
           fail($sformatf(
-               "record channel %0d: stage %0d to %0d cause %0d, expected %0d to %0d cause %0d (word 2 %h, header %h, time %0d, now %0d, phase %0d, retries %0d, reacquisitions %0d)",
+               "record channel %0d: stage %0d to %0d cause %0d, expected %0d to %0d cause %0d (word 2 %h, header %h, time %0d, built at %0d, phase %0d, retries %0d, reacquisitions %0d)",
                records.record.header.channel,
                word2[14:12],
                word2[10:8],
@@ -394,7 +438,7 @@ module tb_seq
                word2,
                records.record.header,
                records.record.time_stamp,
-               now,
+               b.time_stamp,
                r.nh_phase,
                r.retries,
                r.reacquisitions
@@ -414,7 +458,9 @@ module tb_seq
       if (dut.engine.busy || dut.engine.sweep_active || dut.engine.sweep_backlog != 0
           || dut.engine.commit_due != 0 || dut.engine.handoff_due != 0 || dut.engine.search_due != 0
           || dut.engine.abort_request != 0 || dut.engine.retask_request != 0 || commits.valid
-          || handoff_requests.valid || acq_requests.valid || !dut.engine.init_done) begin
+          || handoff_requests.valid || acq_requests.valid || !dut.engine.init_done
+          || settle_records && (records.valid || dut.records.stored != 0
+          || dut.records.abort_holding)) begin
         quiet = 0;
       end else begin
         quiet++;
@@ -609,7 +655,7 @@ module tb_seq
   bit last_record_valid[NumChannels];
 
   always @(posedge clk) begin
-    if (!rst && records.valid && 32'(records.record.header.channel) < NumChannels) begin
+    if (!rst && records.valid && records.ready && 32'(records.record.header.channel) < NumChannels) begin
       last_record[records.record.header.channel] <= records.record;
       last_record_valid[records.record.header.channel] <= 1'b1;
     end
@@ -690,6 +736,64 @@ module tb_seq
     send_abort(7);
     expect_stage(7, StageManual);
     expect_record(7, CauseAbort, 2, 0);
+    tick(12);
+  endtask
+
+  // Bursts of records against a held record port: a whole sweep must be queued, a longer burst
+  // loses its newest records, and an abort acknowledge waits for the records before it
+  task automatic run_record_burst();
+    int unsigned acks_before;
+    program_short();
+    csr_write(SeqControl, 1);
+    model.settings.auto_handoff = 1;
+    drop_percent = 0;
+
+    // Hold the record port while every channel takes a named result, one record each
+    record_ready_percent = 0;
+    settle_records = 0;
+    for (int c = 0; c < NumChannels; c++) result_in(make_result(1, c, 1));
+    checks++;
+    if (int'(dut.records.stored) + int'(records.valid) != NumChannels || overflows_seen != 0)
+      fail($sformatf("%0d records held and %0d lost after %0d handoffs", int'(dut.records.stored) + int'(records.valid),
+                     overflows_seen, NumChannels));
+    $display("[%0d] record_burst: %0d records held", cycle, int'(dut.records.stored) + int'(records.valid));
+
+    // The handoff timeouts of one sweep overflow the queue, and the newest records are lost
+    tick(3);
+    checks++;
+    if (int'(dut.records.stored) + int'(records.valid) != chp_seq_pkg::RecordQueueDepth + 1
+        || overflows_seen == 0 || overflows_seen != built_count - chp_seq_pkg::RecordQueueDepth - 1)
+      fail($sformatf("%0d records held and %0d lost after the timeout sweep",
+                     int'(dut.records.stored) + int'(records.valid), overflows_seen));
+    $display("[%0d] record_burst: %0d records held, %0d lost", cycle,
+             int'(dut.records.stored) + int'(records.valid), overflows_seen);
+    csr_expect(SeqStatus, 32'd1 << SeqStatusRecordDropped);
+    csr_write(SeqStatus, 32'hFFFF_FFFF);
+
+    // Release the port, and every record held arrives in order
+    $display("[%0d] record_burst: %0d records built", cycle, built_count);
+    record_ready_percent = 70;
+    settle_records = 1;
+    settle();
+    csr_expect(SeqRecordDrops, 32'(overflows_seen));
+
+    // An abort whose record waits behind a held sweep is acknowledged only after it has left
+    record_ready_percent = 0;
+    settle_records = 0;
+    tick(1);
+    acks_before = acks_seen;
+    send_abort(5);
+    settle();
+    repeat (200) @(negedge clk);
+    checks++;
+    if (acks_seen != acks_before || !dut.records.abort_holding)
+      fail($sformatf("abort acknowledged with %0d records held", int'(dut.records.stored) + int'(records.valid)));
+    record_ready_percent = 70;
+    settle_records = 1;
+    settle();
+    checks++;
+    if (acks_seen != acks_before + 1) fail("abort not acknowledged once its records had left");
+    $display("[%0d] record_burst: abort acknowledged after its records", cycle);
     tick(12);
   endtask
 
@@ -1081,18 +1185,19 @@ module tb_seq
       "registers": run_registers();
       "gain_sets": run_gain_sets();
       "after_abort": run_after_abort();
+      "record_burst": run_record_burst();
       default: fail({"unknown test ", test_name});
     endcase
     settle();
 
     // Every expectation met
     checks++;
-    if (model.records.size() != 0) begin
+    if (model.records.size() != 0 || records_built.size() != 0) begin
       fail($sformatf(
            "%0d expected records never sent, first for channel %0d cause %0d",
-           model.records.size(),
-           model.records[0].channel,
-           model.records[0].cause
+           model.records.size() + records_built.size(),
+           records_built.size() != 0 ? records_built[0].r.channel : model.records[0].channel,
+           records_built.size() != 0 ? records_built[0].r.cause : model.records[0].cause
            ));
     end
     checks++;
@@ -1114,6 +1219,7 @@ module tb_seq
       fail($sformatf("%0d abort acknowledges, expected %0d", acks_seen, acks_expected));
     if (test_name != "reset") begin
       csr_expect(SeqTransitions, 32'(dut.registers.transitions));
+      csr_expect(SeqRecordDrops, 32'(drops_seen + overflows_seen));
     end
     $display("[%0d] %0d commits, %0d handoff requests checked", cycle, commit_seen.size(),
              handoff_seen.size());

@@ -69,7 +69,7 @@ module tb_top_seq
       if (dut.core.acq_requests.valid && dut.core.acq_requests.ready) begin
         search_seen.push_back(dut.core.acq_requests.payload);
       end
-      if (dut.core.seq_event_records.valid) begin
+      if (dut.core.seq_event_records.valid && dut.core.seq_event_records.ready) begin
         stage_records.push_back(int'(dut.core.seq_event_records.record.payload[0][10:8]));
         cause_records.push_back(int'(dut.core.seq_event_records.record.payload[0][20:16]));
       end

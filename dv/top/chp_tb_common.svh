@@ -55,7 +55,9 @@ always @(posedge clk) begin
     end
     if (dut.core.dump_records.valid) env.publish_record(2, dut.core.dump_records.record);
     if (dut.core.loop_records.valid) env.publish_record(3, dut.core.loop_records.record);
-    if (dut.core.seq_event_records.valid) env.publish_record(6, dut.core.seq_event_records.record);
+    if (dut.core.seq_event_records.valid && dut.core.seq_event_records.ready) begin
+      env.publish_record(6, dut.core.seq_event_records.record);
+    end
     if (dut.core.measurement_records.dropped) env.publish_record_dropped(0);
     if (dut.core.timebase_event_records.dropped) env.publish_record_dropped(1);
     if (dut.core.dump_records.dropped) env.publish_record_dropped(2);

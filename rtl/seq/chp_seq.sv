@@ -37,8 +37,8 @@ module chp_seq
   channel_t command_channel;
   logic [1:0] command_op;
   logic command_take;
-  logic record_valid;
-  record_t record;
+  logic record_built;
+  logic record_overflow;
   logic result_dropped;
   logic command_refused;
 
@@ -77,10 +77,13 @@ module chp_seq
   cause_e cause;
   acq_result_t result_held;
   rx_time_t anchor_time;
-  logic signed [PhaseWidth-1:0] anchor_freq;
   generation_t switch_generation;
   task_num_t switch_task;
   logic after_abort_here;
+  logic abort_done;
+  logic abort_release;
+  channel_t abort_release_channel;
+  logic abort_holding;
 
   chp_seq_csr registers (
       .clk(clk),
@@ -91,7 +94,8 @@ module chp_seq
       .command_channel(command_channel),
       .command_op(command_op),
       .command_take(command_take),
-      .record_offered(record_valid),
+      .record_built(record_built),
+      .record_overflow(record_overflow),
       .record_dropped(event_records.dropped),
       .result_dropped(result_dropped),
       .command_refused(command_refused)
@@ -173,10 +177,13 @@ module chp_seq
       .cause(cause),
       .result_held(result_held),
       .anchor_time(anchor_time),
-      .anchor_freq(anchor_freq),
       .switch_generation(switch_generation),
       .switch_task(switch_task),
       .after_abort_here(after_abort_here),
+      .abort_done(abort_done),
+      .abort_release(abort_release),
+      .abort_release_channel(abort_release_channel),
+      .abort_holding(abort_holding),
       .result_dropped(result_dropped),
       .command_refused(command_refused)
   );
@@ -193,31 +200,47 @@ module chp_seq
       .send_handoff_result(send_handoff_result),
       .send_handoff_anchor(send_handoff_anchor),
       .send_search(send_search),
-      .record_now(record_now),
-      .cause(cause),
       .result_held(result_held),
       .anchor_time(anchor_time),
-      .anchor_freq(anchor_freq),
+      .anchor_freq(anchor_data[PhaseWidth-1:0]),
       .anchor_valid_here(anchor_valid[task_channel]),
       .generator_load(generator_load),
       .generator_load_word(generator_load_word),
       .generator_data(generator_data),
       .generator_valid_here(generator_used),
-      .switch_generation(switch_generation),
-      .switch_task(switch_task),
-      .after_abort_here(after_abort_here),
       .commits(commits),
       .handoff_requests(handoff_requests),
       .acq_requests(acq_requests),
       .commit_busy(commit_busy),
       .commit_channel(commit_channel),
       .handoff_busy(handoff_busy),
-      .search_busy(search_busy),
-      .record_valid(record_valid),
-      .record(record)
+      .search_busy(search_busy)
   );
 
-  assign event_records.valid  = record_valid;
-  assign event_records.record = record;
+  chp_seq_records records (
+      .clk(clk),
+      .rst(rst),
+      .sample_index(time_bus.sample_index),
+      .task_channel(task_channel),
+      .old_stage(current.stage),
+      .new_stage(next.stage),
+      .search_pending(next.search_pending),
+      .step(next.step),
+      .retries(next.retries),
+      .reacquisitions(next.reacquisitions),
+      .nh_phase(next.nh_phase),
+      .record_now(record_now),
+      .cause(cause),
+      .switch_generation(switch_generation),
+      .switch_task(switch_task),
+      .after_abort_here(after_abort_here),
+      .abort_done(abort_done),
+      .abort_release(abort_release),
+      .abort_release_channel(abort_release_channel),
+      .abort_holding(abort_holding),
+      .record_built(record_built),
+      .record_overflow(record_overflow),
+      .event_records(event_records)
+  );
 
 endmodule

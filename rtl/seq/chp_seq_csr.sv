@@ -18,7 +18,8 @@ module chp_seq_csr
     input  logic           command_take,
 
     // Status from the engine and the record port
-    input logic record_offered,
+    input logic record_built,
+    input logic record_overflow,
     input logic record_dropped,
     input logic result_dropped,
     input logic command_refused
@@ -115,7 +116,7 @@ module chp_seq_csr
 
   always_comb begin
     status_set = '0;
-    status_set[SeqStatusRecordDropped] = record_dropped;
+    status_set[SeqStatusRecordDropped] = record_overflow || record_dropped;
     status_set[SeqStatusResultDropped] = result_dropped;
     status_set[SeqStatusCommandRefused] = command_refused || command_busy_refused;
   end
@@ -145,8 +146,8 @@ module chp_seq_csr
       command_op <= '0;
       csr.interrupt <= 1'b0;
     end else begin
-      transitions  <= transitions + 32'(record_offered);
-      record_drops <= record_drops + 32'(record_dropped);
+      transitions  <= transitions + 32'(record_built);
+      record_drops <= record_drops + 32'(record_overflow) + 32'(record_dropped);
 
       if (write && offset == SeqStatus) begin
         status <= (status & ~csr.write_data[SeqStatusBits-1:0]) | status_set;

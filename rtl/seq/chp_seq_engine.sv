@@ -54,21 +54,26 @@ module chp_seq_engine
     input logic     search_busy,
 
     // Decisions for the output registers
-    output channel_t                        task_channel,
-    output channel_state_t                  current,
-    output channel_state_t                  next,
-    output logic                            send_commit,
-    output logic                            send_handoff_result,
-    output logic                            send_handoff_anchor,
-    output logic                            send_search,
-    output logic                            record_now,
-    output cause_e                          cause,
-    output acq_result_t                     result_held,
-    output rx_time_t                        anchor_time,
-    output logic signed    [PhaseWidth-1:0] anchor_freq,
-    output generation_t                     switch_generation,
-    output task_num_t                       switch_task,
-    output logic                            after_abort_here,
+    output channel_t       task_channel,
+    output channel_state_t current,
+    output channel_state_t next,
+    output logic           send_commit,
+    output logic           send_handoff_result,
+    output logic           send_handoff_anchor,
+    output logic           send_search,
+    output logic           record_now,
+    output cause_e         cause,
+    output acq_result_t    result_held,
+    output rx_time_t       anchor_time,
+    output generation_t    switch_generation,
+    output task_num_t      switch_task,
+    output logic           after_abort_here,
+
+    // Abort acknowledge through the record queue
+    output logic     abort_done,
+    input  logic     abort_release,
+    input  channel_t abort_release_channel,
+    input  logic     abort_holding,
 
     // Status
     output logic result_dropped,
@@ -141,6 +146,7 @@ module chp_seq_engine
   logic flag_any;
   task_e flag_kind;
   logic [NumChannels-1:0] flag_bits;
+  channel_t flag_channel;
   logic take_handoff;
   logic take_result;
   logic take_command;
@@ -152,7 +158,7 @@ module chp_seq_engine
   logic ram_enable;
   logic ram_write;
   channel_t ram_address;
-  logic [StateWidth-1:0] ram_write_data;
+  channel_state_t ram_write_data;
   logic [StateWidth-1:0] ram_read_data;
 
   // Decisions of the compute cycle
@@ -169,7 +175,9 @@ module chp_seq_engine
   logic above_threshold;
 
   assign commit_blocked = commit_busy ? (NumChannels'(1) << commit_channel) : '0;
-  assign abort_ready = abort_request & ~commit_blocked;
+
+  // Start no abort while the last one's acknowledge waits for its records
+  assign abort_ready = abort_holding ? '0 : abort_request & ~commit_blocked;
 
   // Pick the flagged channel work of highest priority, served through one priority encoder
   always_comb begin
@@ -196,6 +204,8 @@ module chp_seq_engine
     end
   end
 
+  assign flag_channel = lowest(flag_bits);
+
   // Pick the next task by priority
   always_comb begin
     issue = 1'b0;
@@ -210,7 +220,7 @@ module chp_seq_engine
       issue = 1'b1;
       if (flag_any && (flag_kind == TaskAbort || flag_kind == TaskRetask)) begin
         issue_kind = flag_kind;
-        issue_channel = lowest(flag_bits);
+        issue_channel = flag_channel;
       end else if (handoff_results.valid) begin
         issue_kind = TaskHandoffResult;
         issue_channel = handoff_results.payload.channel;
@@ -232,7 +242,7 @@ module chp_seq_engine
         take_loop = 1'b1;
       end else if (flag_any) begin
         issue_kind = flag_kind;
-        issue_channel = lowest(flag_bits);
+        issue_channel = flag_channel;
       end else if (sweep_active) begin
         issue_kind = TaskSweep;
         issue_channel = sweep_channel;
@@ -359,7 +369,6 @@ module chp_seq_engine
   always_ff @(posedge clk) begin
     if (busy && task_kind == TaskSendHandoff && phase == 3'd0) anchor_time <= anchor_data;
   end
-  assign anchor_freq = anchor_data[PhaseWidth-1:0];
 
   // Catch a switch of the task's channel that the RAM read missed
   assign switch_here = switch_taken && ctrl.switch_event.channel == anchor_channel;
@@ -408,21 +417,26 @@ module chp_seq_engine
     end
   end
 
-  // State SRAM: initialization, then the read of each task and the write of its result
+  // State SRAM: initialization, then the read of each task and the write of its result.
+  // Initialization leaves the start state as it is, because it is read only under start_due.
   always_comb begin
     ram_enable = 1'b0;
     ram_write = 1'b0;
     ram_address = issue_channel;
-    ram_write_data = '0;
+    ram_write_data = next;
     if (!init_done) begin
-      ram_enable  = !rst;
-      ram_write   = 1'b1;
-      ram_address = init_channel;
-    end else if (compute && write_back) begin
-      ram_enable = 1'b1;
+      ram_enable = !rst;
       ram_write = 1'b1;
+      ram_address = init_channel;
+      ram_write_data = '0;
+      ram_write_data.start_time = next.start_time;
+      ram_write_data.code_chip = next.code_chip;
+      ram_write_data.code_fraction = next.code_fraction;
+      ram_write_data.code_rate = next.code_rate;
+    end else if (compute && write_back) begin
+      ram_enable  = 1'b1;
+      ram_write   = 1'b1;
       ram_address = task_channel;
-      ram_write_data = next;
     end else if (issue && issue_channel_ok) begin
       ram_enable = 1'b1;
     end
@@ -587,7 +601,9 @@ module chp_seq_engine
     end
   end
 
-  // Done at once for every switch, abort acknowledge after the abort task
+  assign abort_done = acknowledge;
+
+  // Done at once for every switch, abort acknowledge once the records before it have left
   always_ff @(posedge clk) begin
     if (rst) begin
       ctrl.done_valid <= 1'b0;
@@ -597,8 +613,8 @@ module chp_seq_engine
     end else begin
       ctrl.done_valid <= ctrl.switch_valid;
       ctrl.done_channel <= ctrl.switch_event.channel;
-      ctrl.abort_ack_valid <= acknowledge;
-      ctrl.abort_ack_channel <= task_channel;
+      ctrl.abort_ack_valid <= abort_release;
+      ctrl.abort_ack_channel <= abort_release_channel;
     end
   end
 

@@ -18,8 +18,6 @@ module chp_seq_output
     input logic           send_handoff_result,
     input logic           send_handoff_anchor,
     input logic           send_search,
-    input logic           record_now,
-    input cause_e         cause,
 
     // Sources of the request contents
     input acq_result_t                      result_held,
@@ -30,9 +28,6 @@ module chp_seq_output
     input logic        [               2:0] generator_load_word,
     input logic        [GeneratorWidth-1:0] generator_data,
     input logic                             generator_valid_here,
-    input generation_t                      switch_generation,
-    input task_num_t                        switch_task,
-    input logic                             after_abort_here,
 
            chp_stream_if.source commits,
            chp_stream_if.source handoff_requests,
@@ -40,10 +35,7 @@ module chp_seq_output
     output logic                commit_busy,
     output channel_t            commit_channel,
     output logic                handoff_busy,
-    output logic                search_busy,
-
-    output logic    record_valid,
-    output record_t record
+    output logic                search_busy
 );
 
   assign commit_busy = commits.valid;
@@ -175,50 +167,6 @@ module chp_seq_output
         acq_requests.payload.code_length <= ChipIndexWidth'(CodeLength);
         acq_requests.payload.xa_short_cycle <= ChipIndexWidth'(XaShortCycle);
       end
-    end
-  end
-
-  // Event record of every transition
-  logic [15:0] record_sequence;
-
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      record_valid <= 1'b0;
-      record_sequence <= '0;
-    end else begin
-      record_valid <= record_now;
-      if (record_now) record_sequence <= record_sequence + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (record_now) begin
-      record <= '0;
-      record.header.record_type <= RecordEvent;
-      record.header.channel <= 8'(task_channel);
-      record.header.generation <= switch_generation;
-      record.header.task_num <= switch_task;
-      record.header.sequence_num <= record_sequence;
-      record.header.flags <= '0;
-      record.header.flags[SeqAfterAbortBit] <= after_abort_here;
-      record.time_stamp <= sample_index;
-      record.payload[0] <= {
-        20'd0,
-        4'(next.reacquisitions),
-        4'd0,
-        4'(next.retries),
-        5'd0,
-        3'(next.step),
-        3'd0,
-        5'(cause),
-        next.search_pending,
-        3'(current.stage),
-        1'b0,
-        3'(next.stage),
-        4'd0,
-        EventStageChange
-      };
-      record.payload[1] <= 64'(next.nh_phase);
     end
   end
 

@@ -9,6 +9,7 @@ package chp_seq_pkg;
   localparam int unsigned TagWidth = 8;
   localparam int unsigned CauseWidth = 5;
   localparam int unsigned GeneratorWidth = 27;
+  localparam int unsigned RecordQueueDepth = 64;
 
   // Words of each channel in the anchor RAM
   localparam logic [1:0] AnchorTime = 2'd0;
@@ -85,6 +86,24 @@ package chp_seq_pkg;
   } channel_state_t;
 
   localparam int unsigned StateWidth = $bits(channel_state_t);
+
+  // Fields of an event record that vary, kept in the record queue
+  typedef struct packed {
+    logic after_abort;
+    logic [15:0] sequence_num;
+    generation_t generation;
+    task_num_t task_num;
+    channel_t channel;
+    rx_time_t time_stamp;
+    logic [CountWidth-1:0] reacquisitions;
+    logic [CountWidth-1:0] retries;
+    logic [StepWidth-1:0] step;
+    logic [CauseWidth-1:0] cause;
+    logic search_pending;
+    stage_e old_stage;
+    stage_e new_stage;
+    logic [NhPhaseWidth-1:0] nh_phase;
+  } stage_record_t;
 
   // Settings from the register window
   typedef struct packed {
