@@ -143,7 +143,8 @@ module chp_dma_records
                                && kill[channel_t'(landing[s].header.channel)];
     assign move_killed[s] = landing_killed[s];
     assign landing_free[s] = !landing_full[s] || move_done[s] || landing_killed[s];
-    assign landing_take[s] = source_valid[s] && accepting && landing_free[s];
+    assign landing_take[s] = source_valid[s] && accepting
+                             && (HeldSources[s] ? source_ready[s] : landing_free[s]);
     assign head_killed[s] = ChannelSources[s] && slot_killed[read_slot[s]];
     assign next_slot[s] = read_slot[s] == slot_t'(Last) ? slot_t'(Base) : read_slot[s] + 1'b1;
     assign next_killed[s] = ChannelSources[s] && slot_killed[next_slot[s]];
