@@ -14,6 +14,9 @@ module chp_seq_checker
     input logic             search_valid,
     input logic             search_ready,
     input acq_request_t     search,
+    input logic             record_valid,
+    input logic             record_ready,
+    input record_t          record,
     input logic             idu_event_ready,
     input logic             loop_event_ready,
     input logic             result_ready,
@@ -72,10 +75,17 @@ module chp_seq_checker
   ))
   else $error("%m: search request changed or withdrawn before it was taken");
 
+  a_record_stable :
+  assert property (@(posedge clk) disable iff (rst)
+    record_valid && !record_ready |=> record_valid && $stable(
+      record
+  ))
+  else $error("%m: event record changed or withdrawn before it was taken");
+
   // Check that nothing moves in reset once the reset has reached the flops
   a_no_transfer_in_reset :
   assert property (@(posedge clk) rst && reset_flopped |-> !idu_event_ready && !loop_event_ready && !result_ready && !handoff_result_ready &&
-      !commit_valid && !handoff_valid && !search_valid)
+      !commit_valid && !handoff_valid && !search_valid && !record_valid)
   else $error("%m: a port moves during reset");
 
   // Check the unit control answers
@@ -128,6 +138,9 @@ bind chp_seq chp_seq_checker seq_checker (
     .search_valid(acq_requests.valid),
     .search_ready(acq_requests.ready),
     .search(acq_requests.payload),
+    .record_valid(event_records.valid),
+    .record_ready(event_records.ready),
+    .record(event_records.record),
     .idu_event_ready(idu_events.ready),
     .loop_event_ready(loop_events.ready),
     .result_ready(acq_results.ready),
