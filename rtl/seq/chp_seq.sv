@@ -80,6 +80,7 @@ module chp_seq
   generation_t switch_generation;
   task_num_t switch_task;
   logic after_abort_here;
+  logic anchor_valid_here;
   logic abort_done;
   logic abort_release;
   channel_t abort_release_channel;
@@ -180,6 +181,7 @@ module chp_seq
       .switch_generation(switch_generation),
       .switch_task(switch_task),
       .after_abort_here(after_abort_here),
+      .anchor_valid_here(anchor_valid_here),
       .abort_done(abort_done),
       .abort_release(abort_release),
       .abort_release_channel(abort_release_channel),
@@ -203,7 +205,7 @@ module chp_seq
       .result_held(result_held),
       .anchor_time(anchor_time),
       .anchor_freq(anchor_data[PhaseWidth-1:0]),
-      .anchor_valid_here(anchor_valid[task_channel]),
+      .anchor_valid_here(anchor_valid_here),
       .generator_load(generator_load),
       .generator_load_word(generator_load_word),
       .generator_data(generator_data),

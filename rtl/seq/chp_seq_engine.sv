@@ -68,6 +68,7 @@ module chp_seq_engine
     output generation_t    switch_generation,
     output task_num_t      switch_task,
     output logic           after_abort_here,
+    output logic           anchor_valid_here,
 
     // Abort acknowledge through the record queue
     output logic     abort_done,
@@ -106,6 +107,10 @@ module chp_seq_engine
   logic [NumChannels-1:0] retask_request;
   logic [NumChannels-1:0] controlled;
   logic [NumChannels-1:0] after_abort;
+  logic [NumChannels-1:0] task_select;
+  logic [NumChannels-1:0] switch_select;
+  logic [NumChannels-1:0] abort_select;
+  logic [NumChannels-1:0] write_select;
 
   // Task in progress
   logic busy;
@@ -392,6 +397,7 @@ module chp_seq_engine
   assign switch_generation = switch_tag[TaskWidth+:GenerationWidth];
   assign switch_task = switch_tag[TaskWidth-1:0];
   assign after_abort_here = after_abort[task_channel];
+  assign anchor_valid_here = anchor_valid[task_channel];
 
   // Read the generator words of a search, waiting out a configuration write to the same word
   assign generator_channel = task_channel;
@@ -492,7 +498,7 @@ module chp_seq_engine
       .event_from_loop(event_from_loop),
       .start_pending(start_pending[task_channel]),
       .commit_due(commit_due[task_channel]),
-      .anchor_valid(anchor_valid[task_channel]),
+      .anchor_valid(anchor_valid_here),
       .lost(lost),
       .next(next),
       .write_back(write_back),
@@ -512,7 +518,17 @@ module chp_seq_engine
       .acknowledge(acknowledge)
   );
 
-  // Per-channel flags
+  // Select the channels of this cycle's task, switch and abort
+  assign task_select = compute && task_channel_ok ? NumChannels'(1) << task_channel : '0;
+  assign switch_select = switch_taken && ctrl.switch_event.started
+      ? NumChannels'(1) << ctrl.switch_event.channel : '0;
+  assign abort_select = ctrl.abort_valid && 32'(ctrl.abort_channel) < NumChannels
+      ? NumChannels'(1) << ctrl.abort_channel : '0;
+  assign write_select = write_back ? task_select : '0;
+
+  // Per-channel flags. A switch that starts a task is taken as the sequencer's own start when one
+  // is pending and as a host retask otherwise. The task's own changes win over the switch's, except
+  // that a start clears the after-abort flag in any case.
   always_ff @(posedge clk) begin
     if (rst) begin
       commit_due <= '0;
@@ -525,49 +541,23 @@ module chp_seq_engine
       anchor_enable <= '0;
       after_abort <= '0;
     end else begin
-      // Note switches and aborts from the register file
-      if (switch_taken && ctrl.switch_event.started) begin
-        if (start_pending[ctrl.switch_event.channel]) begin
-          start_pending[ctrl.switch_event.channel] <= 1'b0;
-        end else if (controlled[ctrl.switch_event.channel]) begin
-          retask_request[ctrl.switch_event.channel] <= 1'b1;
-        end
-      end
-      if (ctrl.abort_valid && 32'(ctrl.abort_channel) < NumChannels) begin
-        abort_request[ctrl.abort_channel] <= 1'b1;
-      end
-
-      // Apply the task's decisions
-      if (compute && task_channel_ok) begin
-        if (task_kind == TaskAbort) begin
-          abort_request[task_channel] <= 1'b0;
-          after_abort[task_channel]   <= 1'b1;
-        end
-        if (task_kind == TaskRetask) retask_request[task_channel] <= 1'b0;
-        if (mark_commit) commit_due[task_channel] <= 1'b1;
-        if (clear_commit || send_commit) commit_due[task_channel] <= 1'b0;
-        if (clear_requests) begin
-          handoff_due[task_channel] <= 1'b0;
-          search_due[task_channel]  <= 1'b0;
-        end
-        if (mark_handoff) handoff_due[task_channel] <= 1'b1;
-        if (send_handoff_anchor) handoff_due[task_channel] <= 1'b0;
-        if (mark_search) search_due[task_channel] <= 1'b1;
-        if (send_search) search_due[task_channel] <= 1'b0;
-        if (send_commit && current.start_due) start_pending[task_channel] <= 1'b1;
-        // A start already armed keeps its claim through a loss, so its switch is not taken for a retask
-        if (next.stage == StageManual) begin
-          start_pending[task_channel] <= 1'b0;
-        end
-        if (write_back) begin
-          controlled[task_channel] <= next.stage != StageManual;
-          anchor_enable[task_channel] <= next.stage == StageTrack
-              && !(|(settings.loss_mask & ~next.locks));
-        end
-      end
-      if (switch_taken && ctrl.switch_event.started) begin
-        after_abort[ctrl.switch_event.channel] <= 1'b0;
-      end
+      commit_due <= (commit_due | (mark_commit ? task_select : '0))
+          & ~(clear_commit || send_commit ? task_select : '0);
+      handoff_due <= (handoff_due & ~(clear_requests ? task_select : '0)
+          | (mark_handoff ? task_select : '0)) & ~(send_handoff_anchor ? task_select : '0);
+      search_due <= (search_due & ~(clear_requests ? task_select : '0)
+          | (mark_search ? task_select : '0)) & ~(send_search ? task_select : '0);
+      start_pending <= (start_pending & ~switch_select
+          | (send_commit && current.start_due ? task_select : '0))
+          & ~(next.stage == StageManual ? task_select : '0);
+      abort_request <= (abort_request | abort_select)
+          & ~(task_kind == TaskAbort ? task_select : '0);
+      retask_request <= (retask_request | switch_select & ~start_pending & controlled)
+          & ~(task_kind == TaskRetask ? task_select : '0);
+      controlled <= controlled & ~write_select | (next.stage != StageManual ? write_select : '0);
+      anchor_enable <= anchor_enable & ~write_select
+          | (next.stage == StageTrack && !(|(settings.loss_mask & ~next.locks)) ? write_select : '0);
+      after_abort <= (after_abort | (task_kind == TaskAbort ? task_select : '0)) & ~switch_select;
     end
   end
 
