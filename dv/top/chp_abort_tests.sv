@@ -923,11 +923,8 @@ package chp_abort_tests;
     bench.info($sformatf("channel %0d released at sample %0d, %0d starts seen", named, log.last_index,
                          log.starts[named].size()));
 
-    // Let the release's record land first. The DMA drops a sequencer record offered while the
-    // previous one still waits in its landing register, and the sequencer only counts the drop.
-    env.cycles(1_000);
-
-    // Hand off the other channel from the held result, and release it after its start
+    // Hand off the other channel from the held result a few cycles after the release, while the
+    // release's record still waits in the DMA's landing register, and release it after its start
     log.tag(commanded, generation, task_num);
     env.host.write_ok(WindowSeq + 16'(SeqCommand), (32'(SeqOpHandoff) << SeqCommandOpLsb) | 32'(commanded));
     expected.push_back('{commanded, 1, 0, 1, generation, task_num, 1});
@@ -1002,6 +999,16 @@ package chp_abort_tests;
     if (stored.size() > expected.size())
       chp_report::error(name, $sformatf("%0d stage-change records in memory, %0d expected", stored.size(),
                                         expected.size()));
+    // The release and the handoff command must have met at the DMA, a few samples apart
+    foreach (stored[k]) begin
+      if (k > 0 && stored[k-1].channel == named && stored[k-1].cause == 20 && stored[k].channel == commanded &&
+          stored[k].cause == 1) begin
+        bench.info($sformatf("release and handoff records %0d samples apart", stored_times[k] - stored_times[k-1]));
+        if (stored_times[k] - stored_times[k-1] > 16)
+          chp_report::error(name, $sformatf("release and handoff records %0d samples apart, expected a few",
+                                            stored_times[k] - stored_times[k-1]));
+      end
+    end
     foreach (sequence_nums[k]) begin
       if (sequence_nums[k] != 16'(k) || (k > 0 && stored_times[k] < stored_times[k-1]))
         chp_report::error(name, $sformatf("record %0d: sequence %0d at sample %0d", k, sequence_nums[k], stored_times[k]));
