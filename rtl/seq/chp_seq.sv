@@ -38,6 +38,7 @@ module chp_seq
   logic [1:0] command_op;
   logic command_take;
   logic record_built;
+  logic [15:0] next_sequence;
   logic record_overflow;
   logic result_dropped;
   logic command_refused;
@@ -99,7 +100,8 @@ module chp_seq
       .record_overflow(record_overflow),
       .record_dropped(event_records.dropped),
       .result_dropped(result_dropped),
-      .command_refused(command_refused)
+      .command_refused(command_refused),
+      .next_sequence(next_sequence)
   );
 
   chp_seq_watch #(
@@ -223,6 +225,7 @@ module chp_seq
       .clk(clk),
       .rst(rst),
       .sample_index(time_bus.sample_index),
+      .sequence_num(next_sequence),
       .task_channel(task_channel),
       .old_stage(current.stage),
       .new_stage(next.stage),

@@ -22,7 +22,10 @@ module chp_seq_csr
     input logic record_overflow,
     input logic record_dropped,
     input logic result_dropped,
-    input logic command_refused
+    input logic command_refused,
+
+    // Low bits of SeqTransitions, the number of the next record
+    output logic [15:0] next_sequence
 );
 
   localparam int unsigned WordShift = 2;
@@ -54,8 +57,9 @@ module chp_seq_csr
   logic [23:0] loss_word;
   logic [SeqTrackSteps-1:0][24:0] track_word;
   logic [SeqTrackSteps-1:0][TimerWidth-1:0] track_dwell;
-  logic [31:0] transitions;
   logic [31:0] record_drops;
+  logic [31:0] transitions;
+  logic [1:0] records_lost;
   logic command_write;
   logic command_busy_refused;
 
@@ -114,6 +118,9 @@ module chp_seq_csr
   assign command_write = write && offset == SeqCommand;
   assign command_busy_refused = command_write && command_valid && !command_take;
 
+  assign records_lost = 2'(record_overflow) + 2'(record_dropped);
+  assign next_sequence = transitions[15:0];
+
   always_comb begin
     status_set = '0;
     status_set[SeqStatusRecordDropped] = record_overflow || record_dropped;
@@ -147,7 +154,7 @@ module chp_seq_csr
       csr.interrupt <= 1'b0;
     end else begin
       transitions  <= transitions + 32'(record_built);
-      record_drops <= record_drops + 32'(record_overflow) + 32'(record_dropped);
+      record_drops <= record_drops + 32'(records_lost);
 
       if (write && offset == SeqStatus) begin
         status <= (status & ~csr.write_data[SeqStatusBits-1:0]) | status_set;

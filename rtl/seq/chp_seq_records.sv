@@ -7,7 +7,9 @@ module chp_seq_records
     input logic clk,
     input logic rst,
 
-    input rx_time_t sample_index,
+    input rx_time_t    sample_index,
+    // Records built so far, whose low bits number the next record
+    input logic [15:0] sequence_num,
 
     // Transition of the engine's compute cycle
     input channel_t                       task_channel,
@@ -43,7 +45,6 @@ module chp_seq_records
 
   stage_record_t entry;
   stage_record_t head;
-  logic [15:0] sequence_num;
   logic [SlotWidth-1:0] write_slot;
   logic [SlotWidth-1:0] read_slot;
   logic [FillWidth-1:0] stored;
@@ -100,14 +101,12 @@ module chp_seq_records
       read_slot <= '0;
       stored <= '0;
       presenting <= 1'b0;
-      sequence_num <= '0;
     end else begin
       if (push) write_slot <= write_slot + 1'b1;
       if (fetch) read_slot <= read_slot + 1'b1;
       stored <= stored + FillWidth'(push) - FillWidth'(fetch);
       if (fetch) presenting <= 1'b1;
       else if (take) presenting <= 1'b0;
-      if (record_now) sequence_num <= sequence_num + 1'b1;
     end
   end
 
