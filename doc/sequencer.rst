@@ -774,9 +774,9 @@ Timing and throughput
 ---------------------
 
 The engine needs three cycles for an input, and about ten for a narrow search request, which reads
-the generator words one per cycle. A handoff result is taken (``ready`` asserted) in the last of
-its three cycles, because the engine reads its fields from the port instead of keeping a copy.
-Every other input is taken in the first cycle. The engine serves, in this order: aborts, host
+the generator words one per cycle. A handoff result or an event is taken (``ready`` asserted) in
+the last of its three cycles, because the engine reads its fields from the port instead of keeping
+a copy. Every other input is taken in the first cycle. The engine serves, in this order: aborts, host
 retasks, handoff results, acquisition results, host commands, events (the IDU and the loop engine
 in turn), the sending of a due commit, handoff request or search request, and the millisecond step
 of one channel. The
@@ -833,10 +833,12 @@ Reset
 -----
 
 A hardware reset sets every channel to manual with its counters, tags and flags clear, drops the
-held result, every due request and the output registers, forgets every anchor and generator record,
-and sets the registers to their reset values. The state SRAM and the switch words of the anchor RAM
-are written for every channel in the first 48 cycles after reset, and no input is accepted before
-that. A switch must not arrive in that time, because its word would be cleared again. The register
+held result, every due request, the output registers and every queued record, forgets every anchor
+and generator record, and sets the registers to their reset values. The state SRAM and the switch
+words of the anchor RAM are written for every channel in the first 48 cycles after reset, and no
+input is accepted before that. The initialization clears every field of the state word except the
+start state (start time, code chip, code fraction and code rate), which is read only by a start
+commit and written by the handoff result that sets it up. A switch must not arrive in that time, because its word would be cleared again. The register
 file sends none, since no channel runs after reset, and the unit's checker asserts it. The payloads
 of the output registers and of the held inputs are not reset, because nothing reads them before
 they are loaded.

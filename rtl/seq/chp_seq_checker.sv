@@ -114,9 +114,14 @@ module chp_seq_checker
   else $error("%m: two inputs taken in one cycle");
 
   a_idle_takes_nothing :
+  assert property (@(posedge clk) disable iff (rst) engine_busy |-> !result_ready)
+  else $error("%m: acquisition result taken while a task runs");
+
+  // Check that an event is taken only by the task that reads it
+  a_event_in_task :
   assert property (@(posedge clk) disable iff (rst)
-    engine_busy |-> !(idu_event_ready || loop_event_ready || result_ready))
-  else $error("%m: input taken while a task runs");
+    idu_event_ready || loop_event_ready |-> engine_busy)
+  else $error("%m: event taken outside its task");
 
   // Check that a handoff result is taken only by the task that reads it, and is still offered then
   a_handoff_result_in_task :

@@ -157,6 +157,8 @@ module chp_seq_engine
   logic take_command;
   logic take_idu;
   logic take_loop;
+  logic issue_idu;
+  logic issue_loop;
   logic compute;
 
   // State SRAM
@@ -219,8 +221,8 @@ module chp_seq_engine
     issue_channel_ok = 1'b1;
     take_result = 1'b0;
     take_command = 1'b0;
-    take_idu = 1'b0;
-    take_loop = 1'b0;
+    issue_idu = 1'b0;
+    issue_loop = 1'b0;
     if (init_done && !busy) begin
       issue = 1'b1;
       if (flag_any && (flag_kind == TaskAbort || flag_kind == TaskRetask)) begin
@@ -240,11 +242,11 @@ module chp_seq_engine
       end else if (idu_events.valid && (!loop_events.valid || !event_turn)) begin
         issue_kind = TaskEvent;
         issue_channel = idu_events.payload.channel;
-        take_idu = 1'b1;
+        issue_idu = 1'b1;
       end else if (loop_events.valid) begin
         issue_kind = TaskEvent;
         issue_channel = loop_events.payload.channel;
-        take_loop = 1'b1;
+        issue_loop = 1'b1;
       end else if (flag_any) begin
         issue_kind = flag_kind;
         issue_channel = flag_channel;
@@ -264,6 +266,12 @@ module chp_seq_engine
   assign handoff_results.ready = take_handoff;
   assign acq_results.ready = take_result;
   assign command_take = take_command;
+  // Take an event in the last cycle of its task as well, and read it from its port
+  assign take_idu = compute && task_kind == TaskEvent && !event_from_loop;
+  assign take_loop = compute && task_kind == TaskEvent && event_from_loop;
+  assign event_kind = event_from_loop ? loop_events.payload.kind : idu_events.payload.kind;
+  assign event_data = event_from_loop ? loop_events.payload.data : idu_events.payload.data;
+
   assign idu_events.ready = take_idu;
   assign loop_events.ready = take_loop;
 
@@ -276,7 +284,6 @@ module chp_seq_engine
       task_channel_ok <= 1'b0;
       phase <= '0;
       last_phase <= '0;
-      event_kind <= EventLockChange;
       result_valid <= 1'b0;
       command_held <= '0;
       event_from_loop <= 1'b0;
@@ -302,13 +309,11 @@ module chp_seq_engine
       end
       if (take_result) result_valid <= 1'b1;
       if (take_command) command_held <= command_op;
-      if (take_idu) begin
-        event_kind <= idu_events.payload.kind;
+      if (issue_idu) begin
         event_from_loop <= 1'b0;
         event_turn <= 1'b1;
       end
-      if (take_loop) begin
-        event_kind <= loop_events.payload.kind;
+      if (issue_loop) begin
         event_from_loop <= 1'b1;
         event_turn <= 1'b0;
       end
@@ -318,8 +323,6 @@ module chp_seq_engine
   // Hold the input data, which is read only under its valid flag or task
   always_ff @(posedge clk) begin
     if (take_result) result_held <= acq_results.payload;
-    if (take_idu) event_data <= idu_events.payload.data;
-    if (take_loop) event_data <= loop_events.payload.data;
   end
 
   // An abort's last cycle writes the switch word, so it waits out a cycle that writes a switch
