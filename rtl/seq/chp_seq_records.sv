@@ -40,7 +40,7 @@ module chp_seq_records
 );
 
   localparam int unsigned SlotWidth = $clog2(RecordQueueDepth);
-  localparam int unsigned FillWidth = $clog2(RecordQueueDepth + 2);
+  localparam int unsigned FillWidth = $clog2(RecordQueueDepth + 1);
   localparam int unsigned EntryWidth = $bits(stage_record_t);
 
   stage_record_t entry;
@@ -48,8 +48,7 @@ module chp_seq_records
   logic [SlotWidth-1:0] write_slot;
   logic [SlotWidth-1:0] read_slot;
   logic [FillWidth-1:0] stored;
-  logic [FillWidth-1:0] held_after;
-  logic [FillWidth-1:0] ahead;
+  logic drained;
   logic presenting;
   logic push;
   logic fetch;
@@ -142,31 +141,27 @@ module chp_seq_records
     event_records.record.payload[1] = 64'(head.nh_phase);
   end
 
-  // Hold an abort acknowledge until the records built up to it, its own included, have been taken.
-  // The DMA discards them under its abort mark, which a start clears only after every acknowledge.
-  assign held_after = stored + FillWidth'(presenting) + FillWidth'(push) - FillWidth'(take);
+  // Hold an abort acknowledge until the queue and the port are empty, which takes every record
+  // built up to the abort, its own included. The DMA discards them under its abort mark, which a
+  // start clears only after every acknowledge.
+  assign drained = stored == '0 && !push && (!presenting || take);
 
   always_comb begin
     abort_release = 1'b0;
     abort_release_channel = holding_channel;
     if (abort_done) begin
-      abort_release = held_after == '0;
+      abort_release = drained;
       abort_release_channel = task_channel;
     end else if (abort_holding) begin
-      abort_release = ahead == FillWidth'(take);
+      abort_release = drained;
     end
   end
 
   always_ff @(posedge clk) begin
     if (rst) begin
       abort_holding <= 1'b0;
-      ahead <= '0;
-    end else if (abort_done) begin
-      abort_holding <= held_after != '0;
-      ahead <= held_after;
-    end else if (abort_holding) begin
-      abort_holding <= !abort_release;
-      ahead <= ahead - FillWidth'(take);
+    end else if (abort_done || abort_holding) begin
+      abort_holding <= !drained;
     end
   end
 
