@@ -445,7 +445,8 @@ An abort reaches the sequencer on its unit control port after the correlator arr
 channel. The sequencer drops the channel's due commit, handoff request and search request, moves
 the channel to manual, sends an event record if it was not manual, and acknowledges once no commit
 of that channel is waiting on its commit port and every record built up to the abort, its own
-included, has been taken by the DMA (see `Record queue`_). A commit that the register file takes during the
+included, has been taken by the DMA, which it sees as an empty record queue (see `Record
+queue`_). A commit that the register file takes during the
 abort waits there until the abort has ended and then meets an idle channel. The register file
 clears the start of such a commit, so a start from before the abort never restarts the channel.
 The sequencer commits the manual word at the second millisecond tick after the abort, when the abort
@@ -559,11 +560,13 @@ record more waits on the port. A record built while the queue holds 64 records i
 So a loss takes a sweep of more than 64 records, or a DMA that has taken no record for a whole
 millisecond, which happens only under an AXI slave that holds off the writes or a stopped DMA.
 
-An abort acknowledge waits until every record built up to the abort, the abort's own record
-included, has been taken. The DMA discards those records under its abort mark, which the next
-start of the channel clears only after every unit has acknowledged. A later abort is not started
-while an acknowledge waits. The wait adds the time the DMA needs to take the queued records, which
-is a few cycles while the queue is empty and up to a few thousand cycles after a full sweep.
+An abort acknowledge waits until the queue and the port are empty, so every record built up to the
+abort, the abort's own record included, has been taken. The DMA discards those records under its
+abort mark, which the next start of the channel clears only after every unit has acknowledged.
+Records built after the abort extend the wait until they have been taken as well. A later abort is
+not started while an acknowledge waits. The wait is a few cycles while the queue is empty and up to
+a few thousand cycles after a full sweep, so only an AXI slave that holds off the writes can push
+it past the 50 µs of an abort.
 
 Records after an abort
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -786,8 +789,8 @@ and the IDU wait at most a few tens of cycles. A millisecond tick that arrives b
 sweep has finished is counted, up to three, and served afterwards.
 
 The unit reports done for a switch one cycle after it arrives, and acknowledges an abort within a
-few cycles of it once its commit port holds no commit of the channel and the DMA has taken every
-record built up to the abort.
+few cycles of it once its commit port holds no commit of the channel and its record queue is
+empty.
 
 Area
 ----
@@ -796,38 +799,89 @@ The unit is synthesized alone at full size (48 channels) with ``make synth_unit 
 which runs the synthesis of ``make synth`` and counts standard cells without the SRAM macros. The
 budget is the plan's.
 
-.. list-table::
+.. list-table:: Parts of ``chp_seq`` at full size, this version
    :header-rows: 1
 
    * - Part
      - Standard cells
      - Flops
-   * - Stage engine (``chp_seq_engine`` with ``chp_seq_decide``)
-     - 7,008
-     - 873
+     - Macros
+   * - Stage engine (``chp_seq_engine`` with ``chp_seq_decide`` and the state SRAM)
+     - 7,418
+     - 885
+     - 4
    * - Output registers (``chp_seq_output``)
-     - 3,525
-     - 624
+     - 2,764
+     - 479
+     - 0
    * - Registers (``chp_seq_csr``)
-     - 2,490
-     - 443
+     - 2,653
+     - 457
+     - 0
    * - Anchor and generator watch (``chp_seq_watch``)
-     - 1,544
+     - 1,536
      - 254
+     - 3
+   * - Record queue (``chp_seq_records``)
+     - 554
+     - 27
+     - 3
    * - ``chp_seq``, budget 15,000
+     - 14,915
+     - 2,102
+     - 10
+
+The total includes 55 cells of glue. Of the flops, 432 are the nine flags of each channel in the
+engine, and most of the rest hold the acquisition result, the commit and the handoff and search
+requests. About 380 cells of the record queue are buffers that drive the constant bits of the
+event record port, and about 50 more drive the constant bits of the commit port.
+
+.. list-table:: Area of ``chp_seq`` at full size, ``make synth_unit UNIT=chp_seq``
+   :header-rows: 1
+
+   * - Version
+     - Standard cells
+     - Flops
+     - Macros
+   * - Before the rule for records after an abort
      - 14,642
      - 2,194
+     - 7
+   * - With that rule and a record register in flops
+     - 15,511
+     - 2,258
+     - 7
+   * - The same tree, synthesized again on the day of the next rows
+     - 15,579
+     - 2,258
+     - 7
+   * - Record queue in SRAM, one priority encoder for the flags, start state not cleared at
+       initialization
+     - 15,358
+     - 2,161
+     - 10
+   * - Flags set and cleared through one-hot selects
+     - 15,268
+     - 2,161
+     - 10
+   * - Sequence number taken from ``SeqTransitions``
+     - 15,048
+     - 2,145
+     - 10
+   * - Events read from their ports in the last cycle of their task
+     - 15,001
+     - 2,109
+     - 10
+   * - Abort acknowledge on an empty queue (this version)
+     - 14,915
+     - 2,102
+     - 10
 
-The parts leave out about 75 cells of RAM wrappers and glue, which the total includes. Of the flops,
-528 were the eleven flags of each channel, and most of the rest hold the acquisition result, the
-commit, the handoff and search requests and the event record. About 380 cells are buffers that
-drive the constant bits of the event record port.
-
-The table was measured before the rule for records after an abort (`Records after an abort`_) was
-added. With it, the same target gave 15,511 standard cells and 2,258 flops for the whole unit, so
-the unit is now over its budget by 511 cells. Most of the growth is in the stage engine (7,571 cells
-in a run that kept the flag in the anchor RAM instead of a flop per channel). The unit was not
-synthesized again after ``SeqStartLead`` got its reset value of 65 ms.
+The output registers gave 2,871 and 2,764 cells in two runs of the same RTL, so the count moves by
+about 100 cells from run to run, and the margin of 85 cells is inside that range. The record queue
+takes three 1P 64x64 macros, because a queue of records in flops would cost more cells than the
+whole budget leaves. The first two rows were measured on an earlier tree, and the others on this
+release's tree, with the reset ``SeqStartLead`` of 65 ms.
 
 Reset
 -----
