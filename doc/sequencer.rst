@@ -444,7 +444,9 @@ The commit port carries at most one commit, and channels are served lowest numbe
 An abort reaches the sequencer on its unit control port after the correlator array has stopped the
 channel. The sequencer drops the channel's due commit, handoff request and search request, moves
 the channel to manual, sends an event record if it was not manual, and acknowledges once no commit
-of that channel is waiting on its commit port. A commit that the register file takes during the
+of that channel is waiting on its commit port and every record built up to the abort, its own
+included, has been taken by the DMA, which it sees as an empty record queue (see `Record
+queue`_). A commit that the register file takes during the
 abort waits there until the abort has ended and then meets an idle channel. The register file
 clears the start of such a commit, so a start from before the abort never restarts the channel.
 The sequencer commits the manual word at the second millisecond tick after the abort, when the abort
@@ -463,8 +465,9 @@ Event records
 -------------
 
 Every transition in the stage machine table sends one event record to the DMA, including those that
-keep the stage (7, 9 and 14). Records never stall the sequencer. A record the DMA drops is counted
-in ``SeqRecordDrops``.
+keep the stage (7, 9 and 14). Records never stall the sequencer. They leave through a record queue
+(see `Record queue`_), and under normal traffic every record reaches the DMA. A record is lost only
+when the queue is full or the DMA is in soft reset, and each loss is counted in ``SeqRecordDrops``.
 
 .. list-table:: Sequencer event record (``RecordEvent``), 64-bit words
    :header-rows: 1
@@ -480,7 +483,8 @@ in ``SeqRecordDrops``.
      - 0
    * - 0
      - 31:16
-     - ``sequence_num``, sequencer records sent since reset, modulo 2^16 (the first is 0)
+     - ``sequence_num``, sequencer records built since reset, modulo 2^16 (the first is 0), so a
+       lost record leaves a gap
    * - 0
      - 39:32
      - ``task_num`` of the channel's last switch as forwarded by the register file, or of its last
@@ -534,6 +538,36 @@ in ``SeqRecordDrops``.
      - all
      - 0
 
+Record queue
+~~~~~~~~~~~~
+
+The engine writes each record into a queue of 64 records in a ``chp_ram_1p`` in the cycle of its
+transition, and the queue presents its oldest record on ``event_records``. The port is a valid and
+ready handshake. The sequencer holds ``valid`` and the record until the DMA sets ``ready``, and the
+record is taken in the cycle in which both are set. The DMA sets ``ready`` while the sequencer's
+landing register is empty, and during its soft reset, when it drops the record it takes and asserts
+``dropped`` one cycle later. A record is presented two cycles after its transition at the earliest,
+and the queue can present a record in every cycle.
+
+The engine builds at most one record per task, and a task takes at least three cycles. The largest
+burst is a millisecond sweep in which every channel changes stage, which builds 48 records in about
+150 cycles. Outside a sweep a channel changes stage at most a few times in a millisecond, and the
+DMA takes at least one sequencer record in every 63 cycles while the AXI slave keeps up with all
+seven sources. The queue therefore holds one whole sweep even if the DMA takes none of it, with 16
+records to spare for the events, results, commands and aborts served between its steps, and one
+record more waits on the port. A record built while the queue holds 64 records is lost. It is counted in
+``SeqRecordDrops`` and sets ``RecordDropped`` in ``SeqStatus``, and its ``sequence_num`` is skipped.
+So a loss takes a sweep of more than 64 records, or a DMA that has taken no record for a whole
+millisecond, which happens only under an AXI slave that holds off the writes or a stopped DMA.
+
+An abort acknowledge waits until the queue and the port are empty, so every record built up to the
+abort, the abort's own record included, has been taken. The DMA discards those records under its
+abort mark, which the next start of the channel clears only after every unit has acknowledged.
+Records built after the abort extend the wait until they have been taken as well. A later abort is
+not started while an acknowledge waits. The wait is a few cycles while the queue is empty and up to
+a few thousand cycles after a full sweep, so only an AXI slave that holds off the writes can push
+it past the 50 µs of an abort.
+
 Records after an abort
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -586,7 +620,7 @@ bits, and unlisted bits read as 0 and ignore writes.
      - ``SeqStatus``
      - W1C
      - 0
-     - Sticky bits: 0 ``RecordDropped``, 1 ``ResultDropped`` (a handoff or acquisition result that
+     - Sticky bits: 0 ``RecordDropped`` (an event record was lost), 1 ``ResultDropped`` (a handoff or acquisition result that
        matched no waiting channel), 2 ``CommandRefused``
    * - 0x08
      - ``SeqIrqEnable``
@@ -668,12 +702,13 @@ bits, and unlisted bits read as 0 and ignore writes.
      - ``SeqTransitions``
      - RO
      - 0
-     - Event records offered since reset, wraps at 2^32
+     - Event records built since reset, lost ones included, wraps at 2^32
    * - 0x64
      - ``SeqRecordDrops``
      - RO
      - 0
-     - Event records dropped by the DMA
+     - Event records lost at a full record queue or dropped by the DMA in soft reset, wraps at
+       2^32
 
 An interrupt pulse is raised when an enabled ``SeqStatus`` bit goes from clear to set. Any other
 offset answers with an error. The unit has no soft reset. Change the timeouts, limits and stage
@@ -733,7 +768,7 @@ Ports
      - Receiver sample index and millisecond ticks
    * - ``event_records``
      - ``chp_record_if.source``
-     - Event records to the DMA
+     - Event records to the DMA, each held until ``ready``
    * - ``csr``
      - ``chp_csr_if.unit``
      - Register window ``WindowSeq``
@@ -742,9 +777,9 @@ Timing and throughput
 ---------------------
 
 The engine needs three cycles for an input, and about ten for a narrow search request, which reads
-the generator words one per cycle. A handoff result is taken (``ready`` asserted) in the last of
-its three cycles, because the engine reads its fields from the port instead of keeping a copy.
-Every other input is taken in the first cycle. The engine serves, in this order: aborts, host
+the generator words one per cycle. A handoff result or an event is taken (``ready`` asserted) in
+the last of its three cycles, because the engine reads its fields from the port instead of keeping
+a copy. Every other input is taken in the first cycle. The engine serves, in this order: aborts, host
 retasks, handoff results, acquisition results, host commands, events (the IDU and the loop engine
 in turn), the sending of a due commit, handoff request or search request, and the millisecond step
 of one channel. The
@@ -754,7 +789,8 @@ and the IDU wait at most a few tens of cycles. A millisecond tick that arrives b
 sweep has finished is counted, up to three, and served afterwards.
 
 The unit reports done for a switch one cycle after it arrives, and acknowledges an abort within a
-few cycles of it once its commit port holds no commit of the channel.
+few cycles of it once its commit port holds no commit of the channel and its record queue is
+empty.
 
 Area
 ----
@@ -763,47 +799,100 @@ The unit is synthesized alone at full size (48 channels) with ``make synth_unit 
 which runs the synthesis of ``make synth`` and counts standard cells without the SRAM macros. The
 budget is the plan's.
 
-.. list-table::
+.. list-table:: Parts of ``chp_seq`` at full size, this version
    :header-rows: 1
 
    * - Part
      - Standard cells
      - Flops
-   * - Stage engine (``chp_seq_engine`` with ``chp_seq_decide``)
-     - 7,008
-     - 873
+     - Macros
+   * - Stage engine (``chp_seq_engine`` with ``chp_seq_decide`` and the state SRAM)
+     - 7,418
+     - 885
+     - 4
    * - Output registers (``chp_seq_output``)
-     - 3,525
-     - 624
+     - 2,764
+     - 479
+     - 0
    * - Registers (``chp_seq_csr``)
-     - 2,490
-     - 443
+     - 2,653
+     - 457
+     - 0
    * - Anchor and generator watch (``chp_seq_watch``)
-     - 1,544
+     - 1,536
      - 254
+     - 3
+   * - Record queue (``chp_seq_records``)
+     - 554
+     - 27
+     - 3
    * - ``chp_seq``, budget 15,000
+     - 14,915
+     - 2,102
+     - 10
+
+The total includes 55 cells of glue. Of the flops, 432 are the nine flags of each channel in the
+engine, and most of the rest hold the acquisition result, the commit and the handoff and search
+requests. About 380 cells of the record queue are buffers that drive the constant bits of the
+event record port, and about 50 more drive the constant bits of the commit port.
+
+.. list-table:: Area of ``chp_seq`` at full size, ``make synth_unit UNIT=chp_seq``
+   :header-rows: 1
+
+   * - Version
+     - Standard cells
+     - Flops
+     - Macros
+   * - Before the rule for records after an abort
      - 14,642
      - 2,194
+     - 7
+   * - With that rule and a record register in flops
+     - 15,511
+     - 2,258
+     - 7
+   * - The same tree, synthesized again on the day of the next rows
+     - 15,579
+     - 2,258
+     - 7
+   * - Record queue in SRAM, one priority encoder for the flags, start state not cleared at
+       initialization
+     - 15,358
+     - 2,161
+     - 10
+   * - Flags set and cleared through one-hot selects
+     - 15,268
+     - 2,161
+     - 10
+   * - Sequence number taken from ``SeqTransitions``
+     - 15,048
+     - 2,145
+     - 10
+   * - Events read from their ports in the last cycle of their task
+     - 15,001
+     - 2,109
+     - 10
+   * - Abort acknowledge on an empty queue (this version)
+     - 14,915
+     - 2,102
+     - 10
 
-The parts leave out about 75 cells of RAM wrappers and glue, which the total includes. Of the flops,
-528 were the eleven flags of each channel, and most of the rest hold the acquisition result, the
-commit, the handoff and search requests and the event record. About 380 cells are buffers that
-drive the constant bits of the event record port.
-
-The table was measured before the rule for records after an abort (`Records after an abort`_) was
-added. With it, the same target gave 15,511 standard cells and 2,258 flops for the whole unit, so
-the unit is now over its budget by 511 cells. Most of the growth is in the stage engine (7,571 cells
-in a run that kept the flag in the anchor RAM instead of a flop per channel). The unit was not
-synthesized again after ``SeqStartLead`` got its reset value of 65 ms.
+The output registers gave 2,871 and 2,764 cells in two runs of the same RTL, so the count moves by
+about 100 cells from run to run, and the margin of 85 cells is inside that range. The record queue
+takes three 1P 64x64 macros, because a queue of records in flops would cost more cells than the
+whole budget leaves. The first two rows were measured on an earlier tree, and the others on this
+release's tree, with the reset ``SeqStartLead`` of 65 ms.
 
 Reset
 -----
 
 A hardware reset sets every channel to manual with its counters, tags and flags clear, drops the
-held result, every due request and the output registers, forgets every anchor and generator record,
-and sets the registers to their reset values. The state SRAM and the switch words of the anchor RAM
-are written for every channel in the first 48 cycles after reset, and no input is accepted before
-that. A switch must not arrive in that time, because its word would be cleared again. The register
+held result, every due request, the output registers and every queued record, forgets every anchor
+and generator record, and sets the registers to their reset values. The state SRAM and the switch
+words of the anchor RAM are written for every channel in the first 48 cycles after reset, and no
+input is accepted before that. The initialization clears every field of the state word except the
+start state (start time, code chip, code fraction and code rate), which is read only by a start
+commit and written by the handoff result that sets it up. A switch must not arrive in that time, because its word would be cleared again. The register
 file sends none, since no channel runs after reset, and the unit's checker asserts it. The payloads
 of the output registers and of the held inputs are not reset, because nothing reads them before
 they are loaded.
@@ -815,7 +904,10 @@ The tests are in ``dv/seq`` and run with ``make test``. The unit testbench drive
 ``chp_seq`` itself (events, acquisition and handoff results, switches, aborts, the watched buses and
 the register window) and checks every commit, handoff request, search request and event record, and
 the control state of every channel, against a model of the stage machine written from this document
-(``dv/seq/seq_ref_pkg.sv``). Outputs see random backpressure and the DMA drops random records.
+(``dv/seq/seq_ref_pkg.sv``). Outputs see random backpressure, the record port is ready in 70 % of
+cycles, and the DMA side drops random records that it takes, as in its soft reset. Each record is
+checked against the model's numbers of the cycle after it was built, when it is taken, and
+``SeqRecordDrops`` against the drops and queue losses seen.
 Assertions are on and the state starts random. After each transfer into the unit, the testbench
 drives random data on the idle stream, so that a field read after its transfer is seen.
 
@@ -848,6 +940,12 @@ drives random data on the idle stream, so that a field read after its transfer i
        a second abort during that work, and a channel aborted twice without a start. The records must
        carry the abort's task number with ``AfterAbortBit`` up to the next start, and the task
        number of that start without it after it.
+   * - ``seq_record_burst``
+     - The record port is held while all 48 channels take a named result, and every record must stay
+       queued. The handoff timeouts of one sweep then overflow the queue, so 65 records are held and
+       the newest are lost and counted in ``SeqRecordDrops`` and ``RecordDropped``. Every held record
+       must arrive in order once the port is released. An abort whose record waits behind a held
+       sweep must not be acknowledged within 200 cycles, and must be acknowledged once the port runs.
    * - ``seq_top_handoff``
      - The single-antenna core at two slices, with the acquisition result and the handoff result
        forced onto the core's idle stream ends: named result, handoff start at the start sample,

@@ -54,21 +54,27 @@ module chp_seq_engine
     input logic     search_busy,
 
     // Decisions for the output registers
-    output channel_t                        task_channel,
-    output channel_state_t                  current,
-    output channel_state_t                  next,
-    output logic                            send_commit,
-    output logic                            send_handoff_result,
-    output logic                            send_handoff_anchor,
-    output logic                            send_search,
-    output logic                            record_now,
-    output cause_e                          cause,
-    output acq_result_t                     result_held,
-    output rx_time_t                        anchor_time,
-    output logic signed    [PhaseWidth-1:0] anchor_freq,
-    output generation_t                     switch_generation,
-    output task_num_t                       switch_task,
-    output logic                            after_abort_here,
+    output channel_t       task_channel,
+    output channel_state_t current,
+    output channel_state_t next,
+    output logic           send_commit,
+    output logic           send_handoff_result,
+    output logic           send_handoff_anchor,
+    output logic           send_search,
+    output logic           record_now,
+    output cause_e         cause,
+    output acq_result_t    result_held,
+    output rx_time_t       anchor_time,
+    output generation_t    switch_generation,
+    output task_num_t      switch_task,
+    output logic           after_abort_here,
+    output logic           anchor_valid_here,
+
+    // Abort acknowledge through the record queue
+    output logic     abort_done,
+    input  logic     abort_release,
+    input  channel_t abort_release_channel,
+    input  logic     abort_holding,
 
     // Status
     output logic result_dropped,
@@ -101,6 +107,10 @@ module chp_seq_engine
   logic [NumChannels-1:0] retask_request;
   logic [NumChannels-1:0] controlled;
   logic [NumChannels-1:0] after_abort;
+  logic [NumChannels-1:0] task_select;
+  logic [NumChannels-1:0] switch_select;
+  logic [NumChannels-1:0] abort_select;
+  logic [NumChannels-1:0] write_select;
 
   // Task in progress
   logic busy;
@@ -141,18 +151,21 @@ module chp_seq_engine
   logic flag_any;
   task_e flag_kind;
   logic [NumChannels-1:0] flag_bits;
+  channel_t flag_channel;
   logic take_handoff;
   logic take_result;
   logic take_command;
   logic take_idu;
   logic take_loop;
+  logic issue_idu;
+  logic issue_loop;
   logic compute;
 
   // State SRAM
   logic ram_enable;
   logic ram_write;
   channel_t ram_address;
-  logic [StateWidth-1:0] ram_write_data;
+  channel_state_t ram_write_data;
   logic [StateWidth-1:0] ram_read_data;
 
   // Decisions of the compute cycle
@@ -169,7 +182,9 @@ module chp_seq_engine
   logic above_threshold;
 
   assign commit_blocked = commit_busy ? (NumChannels'(1) << commit_channel) : '0;
-  assign abort_ready = abort_request & ~commit_blocked;
+
+  // Start no abort while the last one's acknowledge waits for its records
+  assign abort_ready = abort_holding ? '0 : abort_request & ~commit_blocked;
 
   // Pick the flagged channel work of highest priority, served through one priority encoder
   always_comb begin
@@ -196,6 +211,8 @@ module chp_seq_engine
     end
   end
 
+  assign flag_channel = lowest(flag_bits);
+
   // Pick the next task by priority
   always_comb begin
     issue = 1'b0;
@@ -204,13 +221,13 @@ module chp_seq_engine
     issue_channel_ok = 1'b1;
     take_result = 1'b0;
     take_command = 1'b0;
-    take_idu = 1'b0;
-    take_loop = 1'b0;
+    issue_idu = 1'b0;
+    issue_loop = 1'b0;
     if (init_done && !busy) begin
       issue = 1'b1;
       if (flag_any && (flag_kind == TaskAbort || flag_kind == TaskRetask)) begin
         issue_kind = flag_kind;
-        issue_channel = lowest(flag_bits);
+        issue_channel = flag_channel;
       end else if (handoff_results.valid) begin
         issue_kind = TaskHandoffResult;
         issue_channel = handoff_results.payload.channel;
@@ -225,14 +242,14 @@ module chp_seq_engine
       end else if (idu_events.valid && (!loop_events.valid || !event_turn)) begin
         issue_kind = TaskEvent;
         issue_channel = idu_events.payload.channel;
-        take_idu = 1'b1;
+        issue_idu = 1'b1;
       end else if (loop_events.valid) begin
         issue_kind = TaskEvent;
         issue_channel = loop_events.payload.channel;
-        take_loop = 1'b1;
+        issue_loop = 1'b1;
       end else if (flag_any) begin
         issue_kind = flag_kind;
-        issue_channel = lowest(flag_bits);
+        issue_channel = flag_channel;
       end else if (sweep_active) begin
         issue_kind = TaskSweep;
         issue_channel = sweep_channel;
@@ -249,6 +266,12 @@ module chp_seq_engine
   assign handoff_results.ready = take_handoff;
   assign acq_results.ready = take_result;
   assign command_take = take_command;
+  // Take an event in the last cycle of its task as well, and read it from its port
+  assign take_idu = compute && task_kind == TaskEvent && !event_from_loop;
+  assign take_loop = compute && task_kind == TaskEvent && event_from_loop;
+  assign event_kind = event_from_loop ? loop_events.payload.kind : idu_events.payload.kind;
+  assign event_data = event_from_loop ? loop_events.payload.data : idu_events.payload.data;
+
   assign idu_events.ready = take_idu;
   assign loop_events.ready = take_loop;
 
@@ -261,7 +284,6 @@ module chp_seq_engine
       task_channel_ok <= 1'b0;
       phase <= '0;
       last_phase <= '0;
-      event_kind <= EventLockChange;
       result_valid <= 1'b0;
       command_held <= '0;
       event_from_loop <= 1'b0;
@@ -287,13 +309,11 @@ module chp_seq_engine
       end
       if (take_result) result_valid <= 1'b1;
       if (take_command) command_held <= command_op;
-      if (take_idu) begin
-        event_kind <= idu_events.payload.kind;
+      if (issue_idu) begin
         event_from_loop <= 1'b0;
         event_turn <= 1'b1;
       end
-      if (take_loop) begin
-        event_kind <= loop_events.payload.kind;
+      if (issue_loop) begin
         event_from_loop <= 1'b1;
         event_turn <= 1'b0;
       end
@@ -303,8 +323,6 @@ module chp_seq_engine
   // Hold the input data, which is read only under its valid flag or task
   always_ff @(posedge clk) begin
     if (take_result) result_held <= acq_results.payload;
-    if (take_idu) event_data <= idu_events.payload.data;
-    if (take_loop) event_data <= loop_events.payload.data;
   end
 
   // An abort's last cycle writes the switch word, so it waits out a cycle that writes a switch
@@ -359,7 +377,6 @@ module chp_seq_engine
   always_ff @(posedge clk) begin
     if (busy && task_kind == TaskSendHandoff && phase == 3'd0) anchor_time <= anchor_data;
   end
-  assign anchor_freq = anchor_data[PhaseWidth-1:0];
 
   // Catch a switch of the task's channel that the RAM read missed
   assign switch_here = switch_taken && ctrl.switch_event.channel == anchor_channel;
@@ -383,6 +400,7 @@ module chp_seq_engine
   assign switch_generation = switch_tag[TaskWidth+:GenerationWidth];
   assign switch_task = switch_tag[TaskWidth-1:0];
   assign after_abort_here = after_abort[task_channel];
+  assign anchor_valid_here = anchor_valid[task_channel];
 
   // Read the generator words of a search, waiting out a configuration write to the same word
   assign generator_channel = task_channel;
@@ -408,21 +426,26 @@ module chp_seq_engine
     end
   end
 
-  // State SRAM: initialization, then the read of each task and the write of its result
+  // State SRAM: initialization, then the read of each task and the write of its result.
+  // Initialization leaves the start state as it is, because it is read only under start_due.
   always_comb begin
     ram_enable = 1'b0;
     ram_write = 1'b0;
     ram_address = issue_channel;
-    ram_write_data = '0;
+    ram_write_data = next;
     if (!init_done) begin
-      ram_enable  = !rst;
-      ram_write   = 1'b1;
-      ram_address = init_channel;
-    end else if (compute && write_back) begin
-      ram_enable = 1'b1;
+      ram_enable = !rst;
       ram_write = 1'b1;
+      ram_address = init_channel;
+      ram_write_data = '0;
+      ram_write_data.start_time = next.start_time;
+      ram_write_data.code_chip = next.code_chip;
+      ram_write_data.code_fraction = next.code_fraction;
+      ram_write_data.code_rate = next.code_rate;
+    end else if (compute && write_back) begin
+      ram_enable  = 1'b1;
+      ram_write   = 1'b1;
       ram_address = task_channel;
-      ram_write_data = next;
     end else if (issue && issue_channel_ok) begin
       ram_enable = 1'b1;
     end
@@ -478,7 +501,7 @@ module chp_seq_engine
       .event_from_loop(event_from_loop),
       .start_pending(start_pending[task_channel]),
       .commit_due(commit_due[task_channel]),
-      .anchor_valid(anchor_valid[task_channel]),
+      .anchor_valid(anchor_valid_here),
       .lost(lost),
       .next(next),
       .write_back(write_back),
@@ -498,7 +521,17 @@ module chp_seq_engine
       .acknowledge(acknowledge)
   );
 
-  // Per-channel flags
+  // Select the channels of this cycle's task, switch and abort
+  assign task_select = compute && task_channel_ok ? NumChannels'(1) << task_channel : '0;
+  assign switch_select = switch_taken && ctrl.switch_event.started
+      ? NumChannels'(1) << ctrl.switch_event.channel : '0;
+  assign abort_select = ctrl.abort_valid && 32'(ctrl.abort_channel) < NumChannels
+      ? NumChannels'(1) << ctrl.abort_channel : '0;
+  assign write_select = write_back ? task_select : '0;
+
+  // Per-channel flags. A switch that starts a task is taken as the sequencer's own start when one
+  // is pending and as a host retask otherwise. The task's own changes win over the switch's, except
+  // that a start clears the after-abort flag in any case.
   always_ff @(posedge clk) begin
     if (rst) begin
       commit_due <= '0;
@@ -511,49 +544,23 @@ module chp_seq_engine
       anchor_enable <= '0;
       after_abort <= '0;
     end else begin
-      // Note switches and aborts from the register file
-      if (switch_taken && ctrl.switch_event.started) begin
-        if (start_pending[ctrl.switch_event.channel]) begin
-          start_pending[ctrl.switch_event.channel] <= 1'b0;
-        end else if (controlled[ctrl.switch_event.channel]) begin
-          retask_request[ctrl.switch_event.channel] <= 1'b1;
-        end
-      end
-      if (ctrl.abort_valid && 32'(ctrl.abort_channel) < NumChannels) begin
-        abort_request[ctrl.abort_channel] <= 1'b1;
-      end
-
-      // Apply the task's decisions
-      if (compute && task_channel_ok) begin
-        if (task_kind == TaskAbort) begin
-          abort_request[task_channel] <= 1'b0;
-          after_abort[task_channel]   <= 1'b1;
-        end
-        if (task_kind == TaskRetask) retask_request[task_channel] <= 1'b0;
-        if (mark_commit) commit_due[task_channel] <= 1'b1;
-        if (clear_commit || send_commit) commit_due[task_channel] <= 1'b0;
-        if (clear_requests) begin
-          handoff_due[task_channel] <= 1'b0;
-          search_due[task_channel]  <= 1'b0;
-        end
-        if (mark_handoff) handoff_due[task_channel] <= 1'b1;
-        if (send_handoff_anchor) handoff_due[task_channel] <= 1'b0;
-        if (mark_search) search_due[task_channel] <= 1'b1;
-        if (send_search) search_due[task_channel] <= 1'b0;
-        if (send_commit && current.start_due) start_pending[task_channel] <= 1'b1;
-        // A start already armed keeps its claim through a loss, so its switch is not taken for a retask
-        if (next.stage == StageManual) begin
-          start_pending[task_channel] <= 1'b0;
-        end
-        if (write_back) begin
-          controlled[task_channel] <= next.stage != StageManual;
-          anchor_enable[task_channel] <= next.stage == StageTrack
-              && !(|(settings.loss_mask & ~next.locks));
-        end
-      end
-      if (switch_taken && ctrl.switch_event.started) begin
-        after_abort[ctrl.switch_event.channel] <= 1'b0;
-      end
+      commit_due <= (commit_due | (mark_commit ? task_select : '0))
+          & ~(clear_commit || send_commit ? task_select : '0);
+      handoff_due <= (handoff_due & ~(clear_requests ? task_select : '0)
+          | (mark_handoff ? task_select : '0)) & ~(send_handoff_anchor ? task_select : '0);
+      search_due <= (search_due & ~(clear_requests ? task_select : '0)
+          | (mark_search ? task_select : '0)) & ~(send_search ? task_select : '0);
+      start_pending <= (start_pending & ~switch_select
+          | (send_commit && current.start_due ? task_select : '0))
+          & ~(next.stage == StageManual ? task_select : '0);
+      abort_request <= (abort_request | abort_select)
+          & ~(task_kind == TaskAbort ? task_select : '0);
+      retask_request <= (retask_request | switch_select & ~start_pending & controlled)
+          & ~(task_kind == TaskRetask ? task_select : '0);
+      controlled <= controlled & ~write_select | (next.stage != StageManual ? write_select : '0);
+      anchor_enable <= anchor_enable & ~write_select
+          | (next.stage == StageTrack && !(|(settings.loss_mask & ~next.locks)) ? write_select : '0);
+      after_abort <= (after_abort | (task_kind == TaskAbort ? task_select : '0)) & ~switch_select;
     end
   end
 
@@ -587,7 +594,9 @@ module chp_seq_engine
     end
   end
 
-  // Done at once for every switch, abort acknowledge after the abort task
+  assign abort_done = acknowledge;
+
+  // Done at once for every switch, abort acknowledge once the records before it have left
   always_ff @(posedge clk) begin
     if (rst) begin
       ctrl.done_valid <= 1'b0;
@@ -597,8 +606,8 @@ module chp_seq_engine
     end else begin
       ctrl.done_valid <= ctrl.switch_valid;
       ctrl.done_channel <= ctrl.switch_event.channel;
-      ctrl.abort_ack_valid <= acknowledge;
-      ctrl.abort_ack_channel <= task_channel;
+      ctrl.abort_ack_valid <= abort_release;
+      ctrl.abort_ack_channel <= abort_release_channel;
     end
   end
 
