@@ -1391,12 +1391,14 @@ package chp_retune_tests;
     env.fe.noise_seed = {$urandom, $urandom} | 64'd1;
     bench.prepare();
 
+    // Run the pull-in FLL at first order, because the Kalman filter and the PLL3 take over its rate
+    // integrator, which the loop document advises to leave at zero for a loop that takes a rate
+    pull_in.f2 = 0.0;
+
     // Loops of the two lengths: the Kalman filter, or a 40 Hz PLL2 with FLL assist at 1 ms and a
-    // 10 Hz PLL3 designed for 20 ms. The PLL3 takes over the rate integrator, so the FLL runs at
-    // first order and leaves it at zero.
+    // 10 Hz PLL3 designed for 20 ms
     if (pll) begin
       loop_name = "PLL2";
-      pull_in.f2 = 0.0;
       short_loop = pll2_gains(40.0, 1.0e-3, 0.02, 10.0);
       long_loop = short_loop;
       long_loop.loop_type = int'(LoopPll3);

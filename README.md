@@ -205,7 +205,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | Standard cells of `chp_acq` at full size | 60,000 | 173,175, of which 117,428 in the FFT | `make synth_unit UNIT=chp_acq` |
 | Standard cells of one correlator slice | about 20,000 | 36,307 | `make synth_unit UNIT=chp_corr_slice` |
 | Standard cells of `chp_regs` at full size | 15,000 | 24,878 | `make synth_unit UNIT=chp_regs` |
-| Standard cells of `chp_seq` at full size | 15,000 | 15,511 (14,642 before the records after an abort) | `make synth_unit UNIT=chp_seq` |
+| Standard cells of `chp_seq` at full size | 15,000 | 14,915, with the record queue (the count moves by about 100 cells between runs of the same RTL) | `make synth_unit UNIT=chp_seq` |
 | Synthesized netlist of the one-slice top: control outputs after reset from unknown values (Icarus), and `top_regs_reset` (Verilator) | every control output known; test passes | every control output known for 400 cycles; 271 accesses checked, passes | `make netlist` |
 | Layout of `chp_timebase` at full size: routed, router DRC, setup and hold at the slow and fast corners | all nets routed, no violation, no negative slack | 9,270 cells, 0 unrouted, 0 violations, setup +0.642 ns slow and +1.588 ns fast, hold +0.339 ns slow and +0.194 ns fast | `make pnr_unit UNIT=chp_timebase` |
 | Layout of `chp_fe` at full size: routed, router DRC, setup and hold at the slow and fast corners | all nets routed, no violation, no negative slack | 8,315 cells, 0 unrouted, 0 violations, setup +0.611 ns slow and +1.918 ns fast, hold +0.455 ns slow and +0.180 ns fast | `make pnr_unit UNIT=chp_fe` |
@@ -368,12 +368,13 @@ Known weaknesses:
   hour of wall time, which only a hung test reaches on this machine, and every test also ends at its
   own cycle watchdog.
 - The DMA takes one record per source into a landing register and needs up to 56 cycles to free it,
-  so a source must space its records. The acquisition engine sends its second record 64 cycles after
-  the first for this reason. The sequencer does not space its records: a record offered while the
-  previous one still waits is dropped and counted in `SeqRecordDrops`, which happened in a first run
-  of `top_abort_new_work` when two channels changed stage 8 cycles apart. Abort acknowledgements wait for the record buffer to drain and can take
-  longer than 50 µs under heavy backpressure. The landing registers also keep `chp_dma` over its
-  budget, because a source presents a whole record in one cycle (`doc/dma.rst`, Area).
+  so every source but the sequencer must space its records. The acquisition engine sends its second
+  record 64 cycles after the first for this reason. The sequencer queues up to 64 records and holds
+  each until the DMA is ready, so it loses records only when more than 64 wait at once or the DMA is
+  in soft reset (`seq_record_burst`). Abort acknowledgements wait for the record buffer and the
+  sequencer's record queue to drain, and can take longer than 50 µs under heavy backpressure. The
+  landing registers also keep `chp_dma` over its budget, because a source presents a whole record
+  in one cycle (`doc/dma.rst`, Area).
 - The loop engine's reference functions for the Kalman and handoff programs are written together with
   their program tables, so the bit-exact tests check the datapath and sequencing but not the choice
   of formulas. Those are checked by the closed-loop jitter, switch and handoff-error runs and by the
