@@ -225,15 +225,17 @@ Not measured in this release: a completed layout of the other units (`make pnr`,
 
 ## Known issues
 
-One test is listed in `dv/known_issues.txt`, where it fails without failing CI:
+One regression test is listed in `dv/known_issues.txt`, where it fails without failing
+`make regress`:
 
-- `retune_kalman_length` commits a change from 1 ms to 20 ms pilot intervals to a channel tracking
-  on the Kalman filter. Every Kalman job, rate write and record matches the program model, but the
-  second 20 ms loop record has lost phase and frequency lock. The switch lands at the correlator's
-  NH20 boundary, 10 ms before the integration unit's next 20 ms interval starts, so the last 1 ms
-  rate stays in force for 30 ms, while the loop engine spreads that step's correction over the next
-  interval's 20 ms alone. When the switch meets the interval grid (`loop_kalman_length`), the lock
-  holds. A fix needs the loop engine to know the wait up to the next interval.
+- `retune_pll_length` commits a change from 1 ms to 20 ms pilot intervals to a channel tracking on a
+  40 Hz PLL2 with FLL assist, which moves to a 10 Hz PLL3, and back to 1 ms later. Every job, rate
+  write and record matches the tracking model, but the second 20 ms loop record has lost phase lock
+  (frequency and code lock hold), and 11 of the 12 1 ms records after the return lack phase lock.
+  The loop engine spreads only the Kalman step's rates over the wait up to the next interval, and a
+  PLL or FLL-assisted PLL job before the change still leaves its proportional phase correction in
+  force for the wait and the first 20 ms interval. A PLL2 at 20 ms lost lock in the same way with
+  both switches on the interval grid, so that is not the whole cause, which was not traced.
 
 It also holds one mutant row, which is reported by `make mutants` without failing it:
 
@@ -304,12 +306,17 @@ Known weaknesses:
   just after the correlator's NH20 boundary, so a tracking step 0 that changes the coherent length
   would again lose one NH20 period.
 - A PLL or FLL-assisted PLL job before a change from 1 ms to 20 ms leaves its proportional phase
-  correction in force for the first 20 ms interval, as the Kalman step did before its fix. A float
-  model of the loop equations gives about twice the phase error in that interval (0.039 against
-  0.020 cycle rms at 31 dB-Hz), and `cascade_track`'s phase lock at the change depends on the timing
-  of the commit. The loop engine's next-length rule relies on the switch arriving before the last
-  packet of the old generation is taken, which the timing gives but no assertion checks, and it
-  repeats the integration unit's rounding of lengths.
+  correction in force for the wait up to the next interval and the first 20 ms interval, as the
+  Kalman step did before its fix (`retune_pll_length`, listed above). A float model of the loop
+  equations gives about twice the phase error in that interval (0.039 against 0.020 cycle rms at
+  31 dB-Hz), and `cascade_track`'s phase lock at the change depends on the timing of the commit.
+  A rule that scales the proportional term by the length over the length plus the wait is
+  described in the loop document's terms but not built.
+- A change from 20 ms back to 1 ms that does not meet the interval grid cannot use the wait rule,
+  because the last 20 ms job runs before the switch. Aligning the correlator's NH20 hold with the
+  integration unit's grid would cover it. `retune_kalman_length` holds all three locks through such
+  a return. The switch-order assertion of the loop checker assumes that the integration unit's
+  packets take less than about 40,000 cycles.
 - The global gain sets of the loop engine and the global Kalman parameters are not double-buffered,
   and nothing checks that a set is rewritten only while no stage selects it. A configuration write
   held for a running job's slot can stall the configuration bus for up to one Kalman step (about
