@@ -163,8 +163,8 @@ Each figure names the make target that measured it. Targets are the requirements
 | Phase jitter against the thermal-noise formula, 36 dB-Hz, 3,000 updates | within 1.0 dB | +0.14 dB (2.93° against 2.88°; Kalman filter 3.35°) | `make jitter` |
 | Phase jitter against the thermal-noise formula, 31 dB-Hz, 3,000 updates | within 1.0 dB | +0.37 dB (5.38° against 5.16°; Kalman filter 5.61°) | `make jitter` |
 | Carrier NCO phase across a switch between PLL and Kalman filter, both ways | 1 LSB | 0 LSB | `make jitter` |
-| Longest Kalman step, start to rate write; 48 Kalman steps of 1 ms arriving together | 1,200 cycles; 1 ms | 503 cycles (546 with the switch program); 25,323 cycles (31 % of 1 ms) | `make test` (`loop_load`) |
-| Longest FLL/PLL/DLL job, start to rate write | 64 cycles | 59 cycles | `make test` (`loop_function`) |
+| Longest Kalman step, start to rate write; 48 Kalman steps of 1 ms arriving together | 1,200 cycles; 1 ms | 506 cycles (550 with the switch program); 25,843 cycles (32 % of 1 ms) | `make test` (`loop_load`) |
+| Longest FLL/PLL/DLL job, start to rate write | 64 cycles | 60 cycles | `make test` (`loop_function`) |
 | 48 channels in 1 ms FLL pull-in, dumps on one sample, worst write-back after its dump | 4,092 cycles (50 µs), none missed | 2,893 cycles (35.3 µs), none missed; 2,946 cycles with a handoff job just ahead on the loop engine's testbench | `make test` (`track_load48`, `loop_load`) |
 | Handoff error against the true code phase and Doppler, 400 random cases | 0.25 chip, 25 Hz (loop document) | 0.130 chip, 0.689 Hz | `make test` (`loop_handoff`) |
 | 48 dumps on one sample into a sink taking one every 32 cycles | no overrun | no overrun | `make test` (`corr_array_bunched`, `top_corr_all_channels`) |
@@ -310,8 +310,8 @@ Known weaknesses:
   Kalman step did before its fix (`retune_pll_length`, listed above). A float model of the loop
   equations gives about twice the phase error in that interval (0.039 against 0.020 cycle rms at
   31 dB-Hz), and `cascade_track`'s phase lock at the change depends on the timing of the commit.
-  A rule that scales the proportional term by the length over the length plus the wait is
-  described in the loop document's terms but not built.
+  A rule that scales the proportional term by the length over the length plus the wait was
+  worked out but not built.
 - A change from 20 ms back to 1 ms that does not meet the interval grid cannot use the wait rule,
   because the last 20 ms job runs before the switch. Aligning the correlator's NH20 hold with the
   integration unit's grid would cover it. `retune_kalman_length` holds all three locks through such
