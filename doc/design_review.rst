@@ -301,9 +301,8 @@ reaches the same case, marked "in CI".
      - ``loop_kalman_length`` (1, 20 and 1 ms, the change made once by the integration word and once by
        the stage override, lowest smoothed phase lock 0.907, 0.977 and 0.926), ``loop_function``
        (old-generation packets after commits of random lengths). ``retune_kalman_length`` (top level,
-       Kalman channel from 1 ms to 20 ms by a commit) fails and is a known issue: its switch lands
-       10 ms before the integration unit's next 20 ms interval, so the last 1 ms rate stays in force
-       for 30 ms, and the fix covers only the interval's own length.
+       Kalman channel from 1 ms to 20 ms by a commit, off the interval grid) needed the wait of TR-20
+       as well.
    * - TR-16
      - After an abort, a host handoff command or a named acquisition result started new work on the
        idle channel. Its stage-change records carried the aborted task's number, and the DMA discarded
@@ -345,3 +344,33 @@ reaches the same case, marked "in CI".
      - low
      - The testbench models start at the clock's first rising edge, which cannot fall at time 0.
      - Every top-level test (``top_regs_reset`` and nine others were run on the change)
+   * - TR-20
+     - A Kalman channel committed from 1 ms to 20 ms whose switch lands at the correlator's NH20
+       boundary, 10 ms before the integration unit's next 20 ms interval. The last 1 ms rate stayed in
+       force for 30 ms but was spread over 20 ms, and the next prediction span left out the wait.
+     - high
+     - When a job sees the switch, the loop engine reads the new slot's NH phase and derives the wait
+       up to the next interval start, spreads the Kalman rates over the wait and the next interval,
+       and counts the wait in the next span (loop document, Next interval). The loop checker asserts
+       that a switch arrives before the last packet of the old generation is taken. The pull-in of
+       the top-level test runs at first order, as the loop document advises before a loop that takes
+       a rate.
+     - ``retune_kalman_length`` (1 ms to 20 ms off the grid, both 20 ms records and the 1 ms records
+       after the return to 1 ms in all three locks, every job against the program model),
+       ``loop_kalman_length``, ``loop_function``. The PLL's form of the fault is listed
+       (``retune_pll_length``, in ``make regress``).
+   * - TR-21
+     - Two channels changed stage 8 cycles apart, and the second stage-change record met the DMA's
+       busy landing register and was dropped (``top_abort_new_work``, first run).
+     - medium
+     - The sequencer queues up to 64 records in a 1P SRAM and holds each until the DMA is ready, and
+       an abort acknowledge waits until the queue is empty (sequencer document, Record queue).
+     - ``seq_record_burst``, ``top_abort_new_work`` and ``top_abort_new_work_backpressure`` (the two
+       records now land 8 to 12 cycles apart, each checked against the model)
+   * - VR-5
+     - With a 20 ms pull-in, channel 5's narrow search request waited behind channel 3's search,
+       which the acquisition document allows, and ``cascade_nh20_timeout`` checked the requests 1 ms
+       after the search timeout and saw none.
+     - low
+     - The test waits up to 40 ms for the engine to take each request and prints where it was taken.
+     - ``cascade_nh20_timeout_short`` (20 ms pull-in, in CI), ``cascade_nh20_timeout`` (40 ms)
