@@ -9,6 +9,12 @@ module tb_cascade
   import ref_track_loop_pkg::*;
 #(
   parameter int unsigned NumSlices = 2
+) (
+  input logic clk,
+  chp_tb_antenna_if antenna0,
+  chp_tb_axil_if lite,
+  chp_tb_axi_if master,
+  chp_tb_control_if control
 );
   timeunit 1ns;
   timeprecision 1ps;
@@ -21,17 +27,9 @@ module tb_cascade
   localparam int EventRing = 3;
   localparam int EventRingSize = 256;
 
-  logic clk = 1'b0;
+  // The design under test is the enclosing harness's, and dut reaches it by upward name resolution.
+  // Every block below stays idle while env is null, which it is in the harness's own tests.
   chp_env env;
-
-  always #6.11ns clk = ~clk;
-
-  chp_tb_antenna_if antenna0 (.clk(clk));
-  chp_tb_axil_if lite (.clk(clk));
-  chp_tb_axi_if master (.clk(clk));
-  chp_tb_control_if control (.clk(clk));
-
-  `include "chp_tb_dut.svh"
 
   // Channels whose abort the register file still holds
   logic [NumChannels-1:0] aborting_seen = '0;
@@ -89,7 +87,7 @@ module tb_cascade
   int records_dropped;
 
   always @(posedge clk) begin
-    if (control.rst_n) begin
+    if (env != null && control.rst_n) begin
       if (dut.core.handoff_requests.valid && dut.core.handoff_requests.ready) begin
         handoff_seen.push_back(dut.core.handoff_requests.payload);
       end
@@ -620,7 +618,7 @@ module tb_cascade
 
   stage_record_t records_cache[$];
   always @(posedge clk) begin
-    if (control.rst_n && dut.core.seq_event_records.valid) begin
+    if (env != null && control.rst_n && dut.core.seq_event_records.valid) begin
       logic [63:0] word[4];
       record_header_t header;
       header = dut.core.seq_event_records.record.header;
@@ -1177,8 +1175,18 @@ module tb_cascade
 
   `include "chp_cascade_satellite_off.svh"
 
+  // Tests of this testbench, which the harness leaves to it
+  function automatic bit owns(string name);
+    return name inside {"cascade_track", "cascade_loss", "cascade_nh20_timeout", "cascade_load48",
+                        "cascade_satellite_off"};
+  endfunction
+
   initial begin
-    if (!$value$plusargs("test=%s", test_name)) chp_report::fatal("harness", "no +test=<name> given");
+    void'($value$plusargs("test=%s", test_name));
+    if (owns(test_name)) run_test();
+  end
+
+  task automatic run_test();
     void'($value$plusargs("max_errors=%d", chp_report::max_errors));
     void'($value$plusargs("trace_channel=%d", trace_channel));
 
@@ -1204,16 +1212,19 @@ module tb_cascade
       "cascade_nh20_timeout": test_nh20_timeout();
       "cascade_load48": test_load();
       "cascade_satellite_off": test_satellite_off();
-      default: chp_report::fatal("harness", {"unknown test ", test_name});
     endcase
     chp_report::finish();
-  end
+  endtask
 
   initial begin
     longint limit = 25_000_000;
+    string name;
+    void'($value$plusargs("test=%s", name));
     void'($value$plusargs("watchdog_cycles=%d", limit));
-    repeat (limit) @(posedge clk);
-    chp_report::fatal("harness", "watchdog");
+    if (owns(name)) begin
+      repeat (limit) @(posedge clk);
+      chp_report::fatal("harness", "watchdog");
+    end
   end
 
 endmodule

@@ -20,7 +20,10 @@ dv/loop/loop_fp_ref_pkg.sv
 dv/loop/loop_model_pkg.sv
 +incdir+dv/toptrack
 dv/toptrack/chp_track_tests.sv
-+incdir+dv/top
+dv/top/chp_top_tests.sv
 +incdir+dv/cascade
 dv/cascade/tb_cascade.sv
++define+CHP_CASCADE_TESTS
++incdir+dv/top
+dv/top/tb_top_single.sv
 dv/cascade/tb_cascade_full.sv

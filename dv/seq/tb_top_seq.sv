@@ -4,27 +4,26 @@ module tb_top_seq
   import chp_pkg::*;
   import chp_regs_pkg::*;
   import chp_env_pkg::*;
-;
+#(
+  parameter int unsigned NumSlices = 2
+) (
+  input logic clk,
+  chp_tb_antenna_if antenna0,
+  chp_tb_axil_if lite,
+  chp_tb_axi_if master,
+  chp_tb_control_if control
+);
   timeunit 1ns; timeprecision 1ps;
 
-  localparam int unsigned NumSlices = 2;
   localparam int unsigned NumAntennas = 1;
   localparam int unsigned NumChannels = NumSlices * SlotsPerSlice;
   localparam int Channel = 2;
   localparam int Prn = 3;
 
-  logic   clk = 1'b0;
+  // The design under test is the enclosing harness's, and dut reaches it by upward name resolution.
+  // Every block below stays idle while env is null, which it is in the harness's own tests.
   chp_env env;
-  string  test_name = "handoff";
-
-  always #6.11ns clk = ~clk;
-
-  chp_tb_antenna_if antenna0 (.clk(clk));
-  chp_tb_axil_if lite (.clk(clk));
-  chp_tb_axi_if master (.clk(clk));
-  chp_tb_control_if control (.clk(clk));
-
-  `include "chp_tb_dut.svh"
+  string  test_name;
 
   always @(posedge clk) if (env != null) env.next_cycle();
 
@@ -44,7 +43,7 @@ module tb_top_seq
 
   always @(posedge clk) begin
     cycle++;
-    if (control.rst_n) begin
+    if (env != null && control.rst_n) begin
       if (dut.core.handoff_requests.valid && dut.core.handoff_requests.ready) begin
         handoff_seen.push_back(dut.core.handoff_requests.payload);
         handoff_cycles.push_back(cycle);
@@ -392,8 +391,17 @@ module tb_top_seq
     end
   endtask
 
+  // Tests of this testbench, which the harness leaves to it
+  function automatic bit owns(string name);
+    return name inside {"handoff", "start_lead"};
+  endfunction
+
   initial begin
     void'($value$plusargs("test=%s", test_name));
+    if (owns(test_name)) run_test();
+  end
+
+  task automatic run_test();
     env = new(antenna0, null, lite, master, control, NumChannels);
     $assertoff;
     env.start();
@@ -405,15 +413,18 @@ module tb_top_seq
     case (test_name)
       "handoff": run_handoff();
       "start_lead": run_start_lead();
-      default: chp_report::fatal("seq", {"unknown test ", test_name});
     endcase
     chp_report::finish();
-  end
+  endtask
 
   initial begin
-    #50ms;
-    if (test_name == "start_lead") #60ms;
-    chp_report::fatal("seq", "watchdog");
+    string name;
+    void'($value$plusargs("test=%s", name));
+    if (owns(name)) begin
+      #50ms;
+      if (name == "start_lead") #60ms;
+      chp_report::fatal("seq", "watchdog");
+    end
   end
 
 endmodule

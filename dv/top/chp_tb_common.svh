@@ -65,16 +65,80 @@ always @(posedge clk) begin
   end
 end
 
+`ifdef CHP_FEC_TESTS
+// Feed the core's symbol and bit-stream record interfaces to the navigation bit tests
+initial chp_fec_tests::monitor_present = 1;
+
+always @(posedge clk) begin
+  symbol_t item;
+  if (control.rst_n) begin
+    if (dut.core.symbols.valid && dut.core.symbols.ready) begin
+      item = dut.core.symbols.payload;
+      chp_fec_tests::symbol_queue.push_back('{value: item.value, erasure: item.erasure,
+                                              nh20_start: item.nh20_start,
+                                              sample_time: longint'(item.sample_time),
+                                              generation: int'(item.generation),
+                                              task_num: int'(item.task_num)});
+      chp_fec_tests::symbol_channel.push_back(int'(item.channel));
+    end
+    if (dut.core.bit_stream_records.valid) begin
+      chp_fec_tests::record_queue.push_back(dut.core.bit_stream_records.record);
+    end
+  end
+end
+`endif
+
+// Sequencer testbenches that share this design, each starting its own tests
+`ifdef CHP_CASCADE_TESTS
+tb_cascade #(
+  .NumSlices(NumSlices)
+) cascade (
+  .clk(clk),
+  .antenna0(antenna0),
+  .lite(lite),
+  .master(master),
+  .control(control)
+);
+`endif
+`ifdef CHP_SEQUENCER_TESTS
+tb_top_seq #(
+  .NumSlices(NumSlices)
+) sequencer (
+  .clk(clk),
+  .antenna0(antenna0),
+  .lite(lite),
+  .master(master),
+  .control(control)
+);
+`endif
+
+// Tests that one of them starts instead of the harness
+function automatic bit sequencer_test(string name);
+  bit owned = 1'b0;
+`ifdef CHP_CASCADE_TESTS
+  owned |= cascade.owns(name);
+`endif
+`ifdef CHP_SEQUENCER_TESTS
+  owned |= sequencer.owns(name);
+`endif
+  return owned;
+endfunction
+
 // Build the environment, reset, and run the selected test
 initial begin
   string test_name;
+
+  if (!$value$plusargs("test=%s", test_name)) begin
+    chp_report::fatal("harness", "no +test=<name> given");
+  end
+  if (!sequencer_test(test_name)) run_test(test_name);
+end
+
+task automatic run_test(string test_name);
   bit found;
 
   if (NumAntennas > 1) env = new(antenna0, antenna1, lite, master, control, NumChannels);
   else env = new(antenna0, null, lite, master, control, NumChannels);
-  if (!$value$plusargs("test=%s", test_name)) begin
-    chp_report::fatal("harness", "no +test=<name> given");
-  end
   chp_report::info("harness", $sformatf("test %s, %0d antennas, %0d channels", test_name, NumAntennas,
                                         NumChannels));
 
@@ -108,4 +172,4 @@ initial begin
 `endif
   if (!found) chp_report::fatal("harness", {"unknown test ", test_name});
   chp_report::finish();
-end
+endtask

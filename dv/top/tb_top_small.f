@@ -16,6 +16,7 @@ dv/model/ref_track_loop_pkg.sv
 dv/model/ref_track_nco_pkg.sv
 dv/model/ref_dma_pkg.sv
 dv/model/ref_fe_pkg.sv
+dv/model/ref_viterbi_pkg.sv
 dv/loop/loop_fp_ref_pkg.sv
 +incdir+dv/loop
 dv/loop/loop_model_pkg.sv
@@ -31,6 +32,17 @@ dv/top/chp_abort_tests.sv
 +define+CHP_SYSTEM_TESTS
 dv/top/chp_corner_tests.sv
 +define+CHP_CORNER_TESTS
+dv/acqtop/chp_acq_tests.sv
++define+CHP_ACQ_TESTS
+dv/blanking/chp_blanking_tests.sv
++define+CHP_BLANKING_TESTS
+dv/fectop/chp_fec_tests.sv
++define+CHP_FEC_TESTS
++incdir+dv/cascade
+dv/cascade/tb_cascade.sv
++define+CHP_CASCADE_TESTS
+dv/seq/tb_top_seq.sv
++define+CHP_SEQUENCER_TESTS
 +incdir+dv/top
 dv/top/tb_top_single.sv
 dv/top/tb_top_small.sv

@@ -1,26 +1,0 @@
--f rtl/chp_l5_top.f
--f rtl/chp_checkers.f
--f dv/models/models.f
-+incdir+dv/env
-dv/env/chp_tb_antenna_if.sv
-dv/env/chp_tb_axil_if.sv
-dv/env/chp_tb_axi_if.sv
-dv/env/chp_tb_control_if.sv
-dv/env/chp_env_pkg.sv
-dv/model/ref_config_pkg.sv
-dv/model/ref_sample_pkg.sv
-dv/model/ref_track_fp32_pkg.sv
-dv/model/ref_track_cfg_pkg.sv
-dv/model/ref_track_idu_pkg.sv
-dv/model/ref_track_loop_pkg.sv
-dv/model/ref_track_nco_pkg.sv
-dv/model/ref_dma_pkg.sv
-dv/loop/loop_fp_ref_pkg.sv
-+incdir+dv/loop
-dv/loop/loop_model_pkg.sv
-+incdir+dv/toptrack
-dv/toptrack/chp_track_tests.sv
-+incdir+dv/top
-+incdir+dv/cascade
-dv/cascade/tb_cascade.sv
-dv/cascade/tb_cascade_small.sv
