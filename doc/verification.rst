@@ -25,11 +25,14 @@ Testbench structure
    * - ``dv/top/tb_top_single.sv``
      - Harness around ``chp_l5_top`` with 12 slices
    * - ``dv/top/tb_top_small.sv``
-     - The same harness with 2 slices (8 channels), for tests that do not need 48 channels
+     - The same harness with 2 slices (8 channels), for tests that do not need 48 channels. It
+       compiles every top-level test package of the single build and both sequencer testbenches.
    * - ``dv/top/tb_top_dual.sv``
      - Harness around ``chp_l5_dual_top`` with 12 slices
    * - ``dv/top/chp_tb_common.svh``
      - Clock, interfaces, monitors of the core interfaces, and the test start
+   * - ``dv/cascade/tb_cascade.sv``, ``dv/seq/tb_top_seq.sv``
+     - Sequencer testbenches placed inside the harness, with their own environment and test start
    * - ``dv/top/chp_top_tests.sv``
      - The sample-path and configuration tests
    * - ``dv/env/chp_env_pkg.sv``
@@ -43,6 +46,13 @@ Testbench structure
 
 You select a test with ``+test=<name>``. The tests are listed in ``dv/top/tests.txt`` and
 ``dv/top/regress.txt`` and run with ``python3 scripts/run_tests.py --regress top_``.
+
+The sequencer testbenches force the core's internal stream ends and watch more of its interfaces
+than the harness does, so they keep their own environment, monitors and watchdog. Each is compiled
+into the harness under a define (``CHP_CASCADE_TESTS``, ``CHP_SEQUENCER_TESTS``), reaches the
+harness's design through the upward name ``dut``, and starts only the tests it names. The harness
+starts no environment for those tests, and the testbench's blocks stay idle in every other test, so
+one build serves all of them.
 
 The monitors sample every core interface at the clock edge and hand each transfer (a tick, a dump
 or latch on its handshake, a configuration access, an arm, switch or abort) to every subscriber.
@@ -479,7 +489,7 @@ Live retuning, heading, aborts and the front end
 
 These tests are listed in the ``tests.txt`` and ``regress.txt`` files of ``dv/retune``, ``dv/heading``,
 ``dv/frontend`` and ``dv/blanking`` and run in the harnesses with two slices
-(``tb_top_small``, ``tb_top_dual_small`` and ``tb_acqtop``, eight channels). Every one of them also runs the correlator, tracking and DMA
+(``tb_top_small`` and ``tb_top_dual_small``, eight channels). Every one of them also runs the correlator, tracking and DMA
 models of the sections above, so each dump, packet, rate write and record is checked as well.
 
 Repeated runs
@@ -854,11 +864,9 @@ Acquisition and navigation bits at the top level
 ------------------------------------------------
 
 These tests run the full-size acquisition engine inside the single build with two slices
-(``tb_acqtop``), so every search pass takes 32,768 cycles. They are listed in ``dv/acqtop/tests.txt``
-and ``dv/fectop/tests.txt``. The pulse blanking test runs in the same testbench, which compiles the
-acquisition, navigation bit, blanking and tracking test packages so that one build serves all three
-folders. The float64 search is ``scripts/acq_search.py``, which the test runs
-through ``$system`` on files it writes under ``build/acqtop/``. The script and the test fail on a
+(``tb_top_small``), so every search pass takes 32,768 cycles. They are listed in ``dv/acqtop/tests.txt``
+and ``dv/fectop/tests.txt``. The pulse blanking tests run in the same testbench. The float64
+search is ``scripts/acq_search.py``, which the test runs through ``$system`` on files it writes under ``build/acqtop/``. The script and the test fail on a
 missing file, a line they cannot parse, a missing result or a non-zero exit.
 
 Cold acquisition
@@ -1281,17 +1289,17 @@ Coverage
 
 ``make test`` builds every testbench with Verilator's coverage and gives each test its own data file
 (``build/coverage/data/<test>.dat``), so the coverage comes from the same runs as the test results.
-The 17 testbenches on the list ``LINE_COVERAGE`` in ``scripts/run_tests.py`` are built with line and
-cover-point coverage (``--coverage-line --coverage-user``): 16 unit testbenches and ``tb_top_seq``,
-the cheapest top-level testbench of the single build. The other seven top-level testbenches
-(``tb_top_small``, ``tb_top_single``, ``tb_top_dual``, ``tb_top_dual_small``, ``tb_acqtop``,
-``tb_cascade_small`` and ``tb_cascade_full``) count the cover points only (``--coverage-user``),
-because line points double the build of a top-level testbench and make its tests run up to twice as
-long (see Cost below), while the listed testbenches reach 90 % in every unit without them. Eight unit
-testbenches (``tb_acq_full``, ``tb_chp_ram``, ``tb_corr_code``, ``tb_idu_cordic``, ``tb_idu_single``,
-``tb_ref_viterbi``, ``tb_regs_single`` and ``tb_seq_regs``) count cover points only as well, because
-they reached no line or branch point that the listed ones do not reach. The list is
-kept by hand and does not follow the test costs, so moving tests between tiers leaves it unchanged.
+The 16 unit testbenches on the list ``LINE_COVERAGE`` in ``scripts/run_tests.py`` are built with line
+and cover-point coverage (``--coverage-line --coverage-user``). The five top-level testbenches
+(``tb_top_small``, ``tb_top_single``, ``tb_top_dual``, ``tb_top_dual_small`` and ``tb_cascade_full``)
+count the cover points only (``--coverage-user``), because line points double the build of a
+top-level testbench and make its tests run up to twice as long (see Cost below). The line and branch
+figures below were measured with ``tb_top_seq`` on the list as well. Its two tests now run in
+``tb_top_small`` and count cover points only, and the figures have not been measured again without
+them. Eight unit testbenches (``tb_acq_full``, ``tb_chp_ram``, ``tb_corr_code``, ``tb_idu_cordic``,
+``tb_idu_single``, ``tb_ref_viterbi``, ``tb_regs_single`` and ``tb_seq_regs``) count cover points only
+as well, because they reached no line or branch point that the listed ones, with ``tb_top_seq``,
+do not reach. The list is kept by hand and does not follow the test costs, so moving tests between tiers leaves it unchanged.
 A testbench added later must be put on the list when it is the only one to reach some RTL lines.
 ``make jitter`` builds without coverage. ``make mutants`` builds each mutant copy with the same options
 as ``make test``, so that after a ``make test`` the compiler cache already holds every object of the
@@ -1482,7 +1490,8 @@ about a sixth for the five that no longer count line points, gives about 1,400 s
 ``make test`` come to roughly 4,300 CPU seconds against the aim of 3,000. Four of the top-level
 testbenches (``tb_top_small``, ``tb_acqtop``, ``tb_cascade_small`` and ``tb_top_seq``) build the same
 two-slice single configuration, and ``tb_top_single`` and ``tb_cascade_full`` the same twelve-slice one.
-Merging each group into one testbench would save about 600 s, but that was not done.
+Merging each group into one testbench would save about 600 s. The first group has since been merged
+(see below).
 
 The mutant run costs about 2,006 CPU seconds less the 720 s that row 45 no longer spends on an
 ``-O1`` build with coverage, so about 1,300 s after the builds of ``make test``. Only rows 06, 07, 20, 22, 24,
@@ -1493,6 +1502,15 @@ The next ``.ci/run`` on a clean clone measured these costs whole: 31 builds 4,21
 empty cache, 198 tests 4,438, and the 42 mutant rows 960 after the builds (39 killed, 2 waived, row 49
 listed), with 9,852 CPU seconds and 43 min 26 s of wall time for the whole run on the shared 8-core
 machine.
+
+After that run, ``tb_acqtop``, ``tb_cascade_small`` and ``tb_top_seq`` were merged into
+``tb_top_small``, which now holds all 36 tests of ``make test`` on the two-slice single configuration.
+The merged build cost 388 CPU seconds with cover points (``scripts/run_tests.py --coverage --jobs 2``,
+with a compiler cache shared with other builds, which held no earlier build of the merged model),
+against 785 s for the four builds in ``dv/test_seconds.txt`` (223, 212, 196 and 154, the last with
+line points). ``make test`` therefore has 28 builds, and its build phase should fall by about 400 s. ``tb_top_single`` and ``tb_cascade_full``
+stay two builds, because ``tb_cascade_full`` is built by ``make regress`` alone, and merging it would add
+the cascade testbench to a build of ``make test``.
 
 A mutant's test stops at the first line that reports an error: a testbench ``ERROR`` line, which also
 adds to the error count that fails the test at its end, a ``TEST FAILED`` line, or a Verilator
