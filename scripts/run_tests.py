@@ -40,7 +40,7 @@ CORE_FILE = "rtl/top/chp_core.sv"
 LINE_COVERAGE = {
     "tb_acq", "tb_acq_shallow", "tb_chp_fe", "tb_chp_fe_dual", "tb_chp_fifo", "tb_chp_timebase",
     "tb_corr_array", "tb_corr_dual", "tb_dma", "tb_fec", "tb_fft", "tb_idu", "tb_loop", "tb_loop_fp",
-    "tb_regs", "tb_seq",
+    "tb_regs", "tb_seq", "tb_seq_regs",
 }
 
 # Testbenches compiled at -O0 throughout. -O0 builds two to four times faster but runs a test five

@@ -97,14 +97,16 @@ plusarg still reach what they check, for example lock in `cascade_track_short`.
 and `make coverage` merges it with `verilator_coverage`. It reports the share of line and branch
 points hit over `rtl/`, per unit and in total, against the target of 90 %, and the hits of each cover
 point of the test plan (`doc/verification.rst`, Coverage). A miss fails it unless `dv/known_issues.txt`
-lists it as `coverage_<unit>` or `cover_<point>`. Only the 17 testbenches on the list `LINE_COVERAGE` in
-`scripts/run_tests.py` count line and branch points: 16 unit testbenches and `tb_top_seq`, the
-cheapest top-level testbench. The other seven top-level testbenches count cover points only, because
-line points double the build of a top-level testbench and make its tests run up to twice as long.
-Eight unit testbenches (`tb_acq_full`, `tb_chp_ram`, `tb_corr_code`, `tb_idu_cordic`,
-`tb_idu_single`, `tb_ref_viterbi`, `tb_regs_single`, `tb_seq_regs`) count cover points only too,
-because they reached no line or branch that the listed ones miss. The listed testbenches alone reach
-95 % or more in every unit (`doc/verification.rst`, Build and mutant cost). The list is kept by
+lists it as `coverage_<unit>` or `cover_<point>`. Only the 17 unit testbenches on the list `LINE_COVERAGE` in
+`scripts/run_tests.py` count line and branch points. The five top-level testbenches count cover
+points only, because line points double the build of a top-level testbench and make its tests run up
+to twice as long. `tb_seq_regs` counts line points as well, because `tb_top_seq`, which reached the
+register file's sequencer commits and is now part of `tb_top_small`, no longer does. Seven unit testbenches (`tb_acq_full`,
+`tb_chp_ram`, `tb_corr_code`, `tb_idu_cordic`, `tb_idu_single`, `tb_ref_viterbi`, `tb_regs_single`)
+count cover points only too,
+because they reached no line or branch that the listed ones miss. The listed testbenches alone reached
+95 % or more in every unit while `tb_top_seq` still counted line points (`doc/verification.rst`,
+Build and mutant cost). The list is kept by
 hand, so moving tests between `make test` and `make regress` does not change it.
 `rtl/top/chp_l5_dual_top.sv` is then built with cover points only, which `make coverage` reports and
 accepts because the file holds no statement block. The exclusions are in `dv/coverage/coverage.vlt`, each with its reason.
@@ -343,7 +345,7 @@ Known weaknesses:
   renamed variable). Each was run once from a temporary table and killed, but they are not in the
   table, whose rows are never rewritten.
 - Verilator starts a register that directly drives a submodule's output port at zero whatever the
-  seed (195 such variables in `tb_cascade_small`), so random initial state does not reach them.
+  seed (195 such variables in the two-slice single build), so random initial state does not reach them.
 - `tb_loop`, `tb_regs` and `tb_regs_single` keep their test tasks in a class inside the module,
   because Verilator copies a module task into every caller and had turned each testbench into one
   coroutine of up to 201,000 lines. From an empty cache `tb_loop` now builds in 80 CPU seconds with
