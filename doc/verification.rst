@@ -1441,16 +1441,17 @@ Coverage
 
 ``make test`` builds every testbench with Verilator's coverage and gives each test its own data file
 (``build/coverage/data/<test>.dat``), so the coverage comes from the same runs as the test results.
-The 16 unit testbenches on the list ``LINE_COVERAGE`` in ``scripts/run_tests.py`` are built with line
+The 17 unit testbenches on the list ``LINE_COVERAGE`` in ``scripts/run_tests.py`` are built with line
 and cover-point coverage (``--coverage-line --coverage-user``). The five top-level testbenches
 (``tb_top_small``, ``tb_top_single``, ``tb_top_dual``, ``tb_top_dual_small`` and ``tb_cascade_full``)
 count the cover points only (``--coverage-user``), because line points double the build of a
 top-level testbench and make its tests run up to twice as long (see Cost below). The line and branch
 figures below were measured with ``tb_top_seq`` on the list as well. Its two tests now run in
 ``tb_top_small`` and count cover points only, and the figures have not been measured again without
-them. Eight unit testbenches (``tb_acq_full``, ``tb_chp_ram``, ``tb_corr_code``, ``tb_idu_cordic``,
-``tb_idu_single``, ``tb_ref_viterbi``, ``tb_regs_single`` and ``tb_seq_regs``) count cover points only
-as well, because they reached no line or branch point that the listed ones, with ``tb_top_seq``,
+them. ``tb_seq_regs`` was put on the list in their place, because ``tb_top_seq`` reached the
+register file's sequencer commits. Seven unit testbenches (``tb_acq_full``, ``tb_chp_ram``,
+``tb_corr_code``, ``tb_idu_cordic``, ``tb_idu_single``, ``tb_ref_viterbi`` and ``tb_regs_single``)
+count cover points only as well, because they reached no line or branch point that the listed ones, with ``tb_top_seq``,
 do not reach. The list is kept by hand and does not follow the test costs, so moving tests between tiers leaves it unchanged.
 A testbench added later must be put on the list when it is the only one to reach some RTL lines.
 ``make jitter`` builds without coverage. ``make mutants`` builds each mutant copy with the same options
