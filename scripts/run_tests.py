@@ -360,7 +360,8 @@ def main():
     parser.add_argument("--exact", action="store_true", help="take the names as whole test names")
     parser.add_argument("--regress", action="store_true",
                         help="add the regression tests of dv/*/regress.txt to those of dv/*/tests.txt")
-    parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    # Count the cores this process may run on, so that a run under taskset keeps to them
+    parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--coverage", action="store_true",
                         help="build with line and cover-property coverage, one data file a test")
     parser.add_argument("--quick", action="store_true",
