@@ -434,6 +434,23 @@ reset gets the page reset values (the L5 XA and XB taps, all-ones initial states
 8,190 XA short cycle). The acquisition engine queues the request behind any job in progress. Its
 result must name the channel.
 
+A request that has been offered on ``acq_requests`` cannot be taken back, because the port holds an
+offered request until it is taken. The sequencer withdraws the request instead when its channel
+stops waiting for it, which is every transition whose event record has the search pending bit clear
+(search result, search timeout, host handoff, host retask, release and abort). A request that is due
+and not yet offered is dropped. One that is offered, or already taken by the acquisition engine,
+still runs to its end, and its result is dropped without a transition, record or handoff request
+and sets ``SeqStatus.ResultDropped``. It still becomes the held result for the host's handoff
+command.
+
+The sequencer tells the answer to its own request from the result of a host job by their order. It
+notes the channel of each request that the engine takes, and the next acquisition result belongs to
+that request if it names the same channel, because the engine runs no host job while a request
+runs. Every other result is handled by the stage table, so a host job that names a manual channel
+still starts an automatic handoff. An acquisition soft reset drops a running request without an
+answer. After one, the next result that names the same channel is taken for the dropped request's
+answer, and it is dropped if that request was withdrawn.
+
 Commits, aborts and host retasks
 --------------------------------
 
@@ -442,14 +459,15 @@ state when the commit port is free, so a second change before the commit leaves 
 The commit port carries at most one commit, and channels are served lowest number first.
 
 An abort reaches the sequencer on its unit control port after the correlator array has stopped the
-channel. The sequencer drops the channel's due commit, handoff request and search request, moves
-the channel to manual, sends an event record if it was not manual, and acknowledges once no commit
+channel. The sequencer drops the channel's due commit and handoff request, withdraws its search
+request as described under `Narrow search`_, moves the channel to manual, sends an event record if it was not manual, and acknowledges once no commit
 of that channel is waiting on its commit port. A commit that the register file takes during the
 abort waits there until the abort has ended and then meets an idle channel. The register file
 clears the start of such a commit, so a start from before the abort never restarts the channel.
 The sequencer commits the manual word at the second millisecond tick after the abort, when the abort
 has ended. A handoff result that arrives later for the channel is dropped, because the channel is
-manual or its tag has changed. A search result naming the channel is treated like any named result.
+manual or its tag has changed. The result of a search request that the abort withdrew is dropped,
+and any other result naming the channel is treated like any named result.
 Work that a host handoff command or a named result begins on the aborted channel is reported with
 the generation and task number of the abort, as described under `Records after an abort`_.
 
@@ -848,6 +866,13 @@ drives random data on the idle stream, so that a field read after its transfer i
        a second abort during that work, and a channel aborted twice without a start. The records must
        carry the abort's task number with ``AfterAbortBit`` up to the next start, and the task
        number of that start without it after it.
+   * - ``seq_search_withdrawn``
+     - Narrow search requests whose channels stop waiting: a search timeout while the request is
+       held at the port, a release and a host retask while the acquisition engine runs it, an abort
+       while it is held, and a second search of a channel while its withdrawn request still runs.
+       Each withdrawn request is answered above threshold with ``AutoHandoff`` set, and the answer
+       must change no stage, send no record or handoff request and set ``ResultDropped``. A later
+       host job naming a manual channel must still hand it off.
    * - ``seq_top_handoff``
      - The single-antenna core at two slices, with the acquisition result and the handoff result
        forced onto the core's idle stream ends: named result, handoff start at the start sample,
