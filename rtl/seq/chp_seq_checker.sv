@@ -14,6 +14,12 @@ module chp_seq_checker
     input logic             search_valid,
     input logic             search_ready,
     input acq_request_t     search,
+    input logic             result_valid,
+    input logic             result_named,
+    input channel_t         result_channel,
+    input logic             record_valid,
+    input channel_t         record_channel,
+    input logic             record_search_pending,
     input logic             idu_event_ready,
     input logic             loop_event_ready,
     input logic             result_ready,
@@ -28,6 +34,7 @@ module chp_seq_checker
 );
 
   localparam int unsigned AckLimitCycles = 4096;
+  localparam logic [1:0] ResultTaskCycles = 2'd3;
 
   logic [12:0] aborts_open;
   logic [12:0] abort_age;
@@ -49,6 +56,63 @@ module chp_seq_checker
       abort_age   <= (aborts_open == '0 || abort_ack_valid) ? '0 : abort_age + 1'b1;
     end
   end
+
+  // Shadow the narrow search request from the ports. A request is withdrawn by every record of its
+  // channel with the search pending bit clear, and the next result taken belongs to it.
+  logic search_offer_withdrawn;
+  logic search_running;
+  channel_t search_running_channel;
+  logic search_running_withdrawn;
+  logic [1:0] withdrawn_window;
+  channel_t withdrawn_channel;
+  logic handoff_valid_last;
+  logic record_leaves;
+
+  assign record_leaves = record_valid && !record_search_pending;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      search_offer_withdrawn <= 1'b0;
+      search_running <= 1'b0;
+      search_running_channel <= '0;
+      search_running_withdrawn <= 1'b0;
+      withdrawn_window <= '0;
+      withdrawn_channel <= '0;
+      handoff_valid_last <= 1'b0;
+    end else begin
+      handoff_valid_last <= handoff_valid;
+      if (!search_valid || search_ready) begin
+        search_offer_withdrawn <= 1'b0;
+      end else if (record_leaves && record_channel == search.channel) begin
+        search_offer_withdrawn <= 1'b1;
+      end
+      if (record_leaves && record_channel == search_running_channel) begin
+        search_running_withdrawn <= 1'b1;
+      end
+      if (withdrawn_window != '0) withdrawn_window <= withdrawn_window - 1'b1;
+      if (result_valid && result_ready) begin
+        search_running <= 1'b0;
+        if (result_named && search_running && search_running_withdrawn
+            && result_channel == search_running_channel) begin
+          withdrawn_window  <= ResultTaskCycles;
+          withdrawn_channel <= result_channel;
+        end
+      end
+      if (search_valid && search_ready) begin
+        search_running <= 1'b1;
+        search_running_channel <= search.channel;
+        search_running_withdrawn <= search_offer_withdrawn
+            || (record_leaves && record_channel == search.channel);
+      end
+    end
+  end
+
+  // Check that the result of a withdrawn request changes nothing in the task that takes it
+  a_withdrawn_result_dropped :
+  assert property (@(posedge clk) disable iff (rst)
+    withdrawn_window != '0 |-> !(record_valid && record_channel == withdrawn_channel)
+      && !(handoff_valid && !handoff_valid_last))
+  else $error("%m: result of a withdrawn search request changed channel %0d", withdrawn_channel);
 
   // Check the handshakes of the outputs
   a_commit_stable :
@@ -128,6 +192,13 @@ bind chp_seq chp_seq_checker seq_checker (
     .search_valid(acq_requests.valid),
     .search_ready(acq_requests.ready),
     .search(acq_requests.payload),
+    .result_valid(acq_results.valid),
+    .result_named(acq_results.payload.named_channel),
+    .result_channel(acq_results.payload.channel),
+    .record_valid(event_records.valid),
+    .record_channel(chp_pkg::channel_t'(event_records.record.header.channel)),
+    // Search pending bit of word 2 of the event record
+    .record_search_pending(event_records.record.payload[0][15]),
     .idu_event_ready(idu_events.ready),
     .loop_event_ready(loop_events.ready),
     .result_ready(acq_results.ready),

@@ -340,6 +340,7 @@ module chp_seq_decide
         clear_requests = 1'b1;
       end
       if (next.stage == StageManual) begin
+        clear_requests = 1'b1;
         next.start_due = 1'b0;
         next.nh_known = 1'b0;
         next.nh_phase = '0;

@@ -168,6 +168,17 @@ module chp_seq_engine
   logic lost;
   logic above_threshold;
 
+  // Narrow search request offered and taken, withdrawn once its channel stops waiting
+  logic search_busy_last;
+  logic search_taken;
+  channel_t search_offer_channel;
+  logic search_offer_withdrawn;
+  logic search_running;
+  channel_t search_running_channel;
+  logic search_running_withdrawn;
+  logic search_left;
+  logic result_withdrawn;
+
   assign commit_blocked = commit_busy ? (NumChannels'(1) << commit_channel) : '0;
   assign abort_ready = abort_request & ~commit_blocked;
 
@@ -461,6 +472,46 @@ module chp_seq_engine
 
   assign lost = |(settings.loss_mask & ~current.locks);
 
+  // Follow the search request through the engine, which answers it before it takes another
+  assign search_taken = search_busy_last && !search_busy;
+  assign search_left = compute && task_channel_ok && !next.search_pending;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      search_busy_last <= 1'b0;
+      search_offer_channel <= '0;
+      search_offer_withdrawn <= 1'b0;
+      search_running <= 1'b0;
+      search_running_channel <= '0;
+      search_running_withdrawn <= 1'b0;
+      result_withdrawn <= 1'b0;
+    end else begin
+      search_busy_last <= search_busy;
+      if (send_search) begin
+        search_offer_channel   <= task_channel;
+        search_offer_withdrawn <= 1'b0;
+      end else if (search_left && task_channel == search_offer_channel) begin
+        search_offer_withdrawn <= 1'b1;
+      end
+      if (search_left && task_channel == search_running_channel) begin
+        search_running_withdrawn <= 1'b1;
+      end
+
+      // Classify each result as it is taken, which also ends the request
+      if (take_result) begin
+        result_withdrawn <= acq_results.payload.named_channel && search_running
+            && search_running_withdrawn && acq_results.payload.channel == search_running_channel;
+        search_running <= 1'b0;
+      end
+      if (search_taken) begin
+        search_running <= 1'b1;
+        search_running_channel <= search_offer_channel;
+        search_running_withdrawn <= search_offer_withdrawn
+            || (search_left && task_channel == search_offer_channel);
+      end
+    end
+  end
+
   // Decide the channel's next state
   chp_seq_decide decide (
       .settings(settings),
@@ -470,7 +521,7 @@ module chp_seq_engine
       .current(current),
       .command_held(command_held),
       .result_valid(result_valid),
-      .result_named(result_held.named_channel),
+      .result_named(result_held.named_channel && !result_withdrawn),
       .above_threshold(above_threshold),
       .handoff_held(handoff_results.payload),
       .event_kind(event_kind),
@@ -608,7 +659,7 @@ module chp_seq_engine
       result_dropped  <= 1'b0;
       command_refused <= 1'b0;
     end else begin
-      result_dropped  <= drop_result;
+      result_dropped  <= drop_result || (compute && task_kind == TaskAcqResult && result_withdrawn);
       command_refused <= refuse;
     end
   end
