@@ -127,6 +127,11 @@ package seq_ref_pkg;
     record_expect_t records[$];
     int result_drops;
     int command_refusals;
+    // Search request offered on the port and the one the acquisition engine runs, -1 for none
+    int search_offered;
+    bit search_offer_withdrawn;
+    int search_running;
+    bit search_running_withdrawn;
 
     function new();
       settings = new();
@@ -140,6 +145,10 @@ package seq_ref_pkg;
       records.delete();
       result_drops = 0;
       command_refusals = 0;
+      search_offered = -1;
+      search_offer_withdrawn = 0;
+      search_running = -1;
+      search_running_withdrawn = 0;
     endfunction
 
     function bit lost(int c);
@@ -168,6 +177,8 @@ package seq_ref_pkg;
       r.task_num = ch.task_num;
       r.after_abort = ch.after_abort;
       records.push_back(r);
+      if (!ch.search_pending && search_offered == c) search_offer_withdrawn = 1;
+      if (!ch.search_pending && search_running == c) search_running_withdrawn = 1;
     endfunction
 
     // Enter loss from another stage
@@ -253,10 +264,12 @@ package seq_ref_pkg;
 
     function bit acq_result(acq_result_t r);
       int c = r.channel;
+      bit withdrawn = r.named_channel && search_running == c && search_running_withdrawn;
       held = r;
       held_valid = 1;
+      search_running = -1;
       if (!r.named_channel) return 0;
-      if (c >= NumChannels) begin
+      if (c >= NumChannels || withdrawn) begin
         result_drops++;
         return 0;
       end
@@ -551,6 +564,8 @@ package seq_ref_pkg;
       seq_channel   ch = channels[c];
       acq_request_t request;
       ch.search_due = 0;
+      search_offered = c;
+      search_offer_withdrawn = 0;
       request.channel = channel_t'(c);
       request.carrier_freq = (ch.anchor_time_valid && ch.anchor_freq_valid) ? ch.anchor_freq
           : ch.start_state.carrier_freq;
@@ -575,6 +590,12 @@ package seq_ref_pkg;
         request.xa_short_cycle = 14'(XaShortCycle);
       end
       return request;
+    endfunction
+
+    function void search_taken();
+      search_running = search_offered;
+      search_running_withdrawn = search_offer_withdrawn;
+      search_offered = -1;
     endfunction
   endclass
 

@@ -14,6 +14,10 @@ module tb_seq
   string test_name;
   int unsigned ready_percent = 60;
   int unsigned drop_percent = 10;
+  // Hold search requests at the port, as while the acquisition engine runs another job
+  bit hold_search = 0;
+  bit search_offered = 0;
+  acq_request_t search_expected;
   bit trace;
 
   always #5 clk = !clk;
@@ -102,7 +106,7 @@ module tb_seq
   always @(negedge clk) begin
     commits.ready <= $urandom_range(99) < ready_percent;
     handoff_requests.ready <= $urandom_range(99) < ready_percent;
-    acq_requests.ready <= $urandom_range(99) < ready_percent;
+    acq_requests.ready <= !hold_search && $urandom_range(99) < ready_percent;
     records.dropped <= records.valid && $urandom_range(99) < drop_percent;
   end
 
@@ -338,18 +342,25 @@ module tb_seq
       end
       handoff_seen.push_back(handoff_requests.payload);
     end
-    if (!rst && acq_requests.valid && acq_requests.ready) begin
+    if (rst) search_offered = 0;
+    if (!rst && acq_requests.valid && !search_offered) begin
       int c;
-      acq_request_t expected;
       c = acq_requests.payload.channel;
       checks++;
+      search_offered = 1;
       if (!model.channels[c].search_due) begin
         fail($sformatf("search request for channel %0d not expected", c));
+        search_expected = acq_requests.payload;
       end else begin
-        expected = model.search_request(c);
-        if (acq_requests.payload !== expected) begin
-          fail($sformatf("search request: %h, expected %h", acq_requests.payload, expected));
-        end
+        search_expected = model.search_request(c);
+      end
+    end
+    if (!rst && acq_requests.valid && acq_requests.ready) begin
+      checks++;
+      search_offered = 0;
+      model.search_taken();
+      if (acq_requests.payload !== search_expected) begin
+        fail($sformatf("search request: %h, expected %h", acq_requests.payload, search_expected));
       end
     end
     if (!rst && records.valid) begin
@@ -414,7 +425,8 @@ module tb_seq
       if (dut.engine.busy || dut.engine.sweep_active || dut.engine.sweep_backlog != 0
           || dut.engine.commit_due != 0 || dut.engine.handoff_due != 0 || dut.engine.search_due != 0
           || dut.engine.abort_request != 0 || dut.engine.retask_request != 0 || commits.valid
-          || handoff_requests.valid || acq_requests.valid || !dut.engine.init_done) begin
+          || handoff_requests.valid || (acq_requests.valid && !hold_search)
+          || !dut.engine.init_done) begin
         quiet = 0;
       end else begin
         quiet++;
@@ -824,6 +836,106 @@ module tb_seq
     tick(2);
   endtask
 
+  // Take a narrow search request of a channel and leave it waiting at the port or in the engine
+  task automatic to_search(int c, bit hold);
+    hold_search = hold;
+    host_handoff(c);
+    tick(4);
+    expect_stage(c, StageLoss);
+    checks++;
+    if (!model.channels[c].search_pending) fail($sformatf("channel %0d sent no narrow search", c));
+    if (hold && !(acq_requests.valid && acq_requests.payload.channel == channel_t'(c))) begin
+      fail($sformatf("search request of channel %0d not offered", c));
+    end
+    if (!hold && model.search_running != c) begin
+      fail($sformatf("search request of channel %0d not taken", c));
+    end
+  endtask
+
+  // Deliver the result of a withdrawn request, which must change nothing
+  task automatic withdrawn_result(int c);
+    int handoffs;
+    int stage;
+    handoffs = handoff_seen.size();
+    stage = model.channels[c].stage;
+    checks++;
+    if (model.search_running != c || !model.search_running_withdrawn) begin
+      fail($sformatf("search request of channel %0d not running withdrawn", c));
+    end
+    csr_write(SeqStatus, 32'hFFFF_FFFF);
+    result_in(make_result(1, c, 1));
+    expect_stage(c, stage);
+    checks++;
+    if (handoff_seen.size() != handoffs)
+      fail($sformatf("withdrawn result handed off channel %0d", c));
+    csr_expect(SeqStatus, 32'd1 << SeqStatusResultDropped);
+    $display("[%0d] channel %0d: withdrawn search result dropped", cycle, c);
+  endtask
+
+  // Narrow searches whose channels stop waiting while the request waits at the port or runs
+  task automatic run_search_withdrawn();
+    program_short();
+    csr_write(SeqControl, 1);
+    model.settings.auto_handoff = 1;
+    drop_percent = 0;
+    result_in(make_result(0, 0, 1));
+
+    // Search timeout while the request waits behind another job
+    to_search(5, 1);
+    tick(6);
+    expect_stage(5, StageManual);
+    expect_record(5, CauseSearchFailed, 0, 0);
+    hold_search = 0;
+    settle();
+    withdrawn_result(5);
+    expect_record(5, CauseSearchFailed, 0, 0);
+
+    // Release and host retask while the engine runs the request
+    to_search(6, 0);
+    host_release(6);
+    expect_stage(6, StageManual);
+    withdrawn_result(6);
+    expect_record(6, CauseRelease, 0, 0);
+    to_search(9, 0);
+    send_switch(9, 1);
+    expect_stage(9, StageManual);
+    withdrawn_result(9);
+    expect_record(9, CauseHostRetask, int'(model.channels[9].task_num), 0);
+
+    // Abort while the request waits at the port
+    to_search(8, 1);
+    send_abort(8);
+    settle();
+    expect_stage(8, StageManual);
+    hold_search = 0;
+    settle();
+    withdrawn_result(8);
+    tick(2);
+
+    // A second search of the channel while the withdrawn one still runs
+    to_search(10, 0);
+    tick(6);
+    expect_stage(10, StageManual);
+    hold_search = 1;
+    host_handoff(10);
+    tick(4);
+    expect_stage(10, StageLoss);
+    withdrawn_result(10);
+    checks++;
+    if (!model.channels[10].search_pending) fail("second search of channel 10 ended by the first");
+    hold_search = 0;
+    settle();
+    result_in(make_result(1, 10, 1));
+    expect_stage(10, StageHandoff);
+    expect_record(10, CauseSearchResult, 0, 0);
+
+    // A host job that names a manual channel still hands it off
+    result_in(make_result(1, 6, 1));
+    expect_stage(6, StageHandoff);
+    expect_record(6, CauseNamedResult, 0, 0);
+    tick(4);
+  endtask
+
   // Random actions on a few channels at once
   task automatic run_random(int unsigned steps);
     program_short();
@@ -1081,6 +1193,7 @@ module tb_seq
       "registers": run_registers();
       "gain_sets": run_gain_sets();
       "after_abort": run_after_abort();
+      "search_withdrawn": run_search_withdrawn();
       default: fail({"unknown test ", test_name});
     endcase
     settle();
