@@ -460,7 +460,8 @@ The commit port carries at most one commit, and channels are served lowest numbe
 
 An abort reaches the sequencer on its unit control port after the correlator array has stopped the
 channel. The sequencer drops the channel's due commit and handoff request, withdraws its search
-request as described under `Narrow search`_, moves the channel to manual, sends an event record if it was not manual, and acknowledges once no commit
+request as described under `Narrow search`_, moves the channel to manual, sends an event record if
+it was not manual, and acknowledges once no commit
 of that channel is waiting on its commit port. A commit that the register file takes during the
 abort waits there until the abort has ended and then meets an idle channel. The register file
 clears the start of such a commit, so a start from before the abort never restarts the channel.
