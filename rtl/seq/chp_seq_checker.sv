@@ -17,6 +17,12 @@ module chp_seq_checker
     input logic             record_valid,
     input logic             record_ready,
     input record_t          record,
+    input logic             result_valid,
+    input logic             result_named,
+    input channel_t         result_channel,
+    input logic             built_valid,
+    input channel_t         built_channel,
+    input logic             built_search_pending,
     input logic             idu_event_ready,
     input logic             loop_event_ready,
     input logic             result_ready,
@@ -31,6 +37,7 @@ module chp_seq_checker
 );
 
   localparam int unsigned AckLimitCycles = 4096;
+  localparam logic [1:0] ResultTaskCycles = 2'd3;
 
   logic [12:0] aborts_open;
   logic [12:0] abort_age;
@@ -52,6 +59,64 @@ module chp_seq_checker
       abort_age   <= (aborts_open == '0 || abort_ack_valid) ? '0 : abort_age + 1'b1;
     end
   end
+
+  // Shadow the narrow search request from the ports. A request is withdrawn by every record of its
+  // channel built with the search pending bit clear, and the next result taken belongs to it. The
+  // records are watched where they are built, because the record queue delays them at the port.
+  logic search_offer_withdrawn;
+  logic search_running;
+  channel_t search_running_channel;
+  logic search_running_withdrawn;
+  logic [1:0] withdrawn_window;
+  channel_t withdrawn_channel;
+  logic handoff_valid_last;
+  logic record_leaves;
+
+  assign record_leaves = built_valid && !built_search_pending;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      search_offer_withdrawn <= 1'b0;
+      search_running <= 1'b0;
+      search_running_channel <= '0;
+      search_running_withdrawn <= 1'b0;
+      withdrawn_window <= '0;
+      withdrawn_channel <= '0;
+      handoff_valid_last <= 1'b0;
+    end else begin
+      handoff_valid_last <= handoff_valid;
+      if (!search_valid || search_ready) begin
+        search_offer_withdrawn <= 1'b0;
+      end else if (record_leaves && built_channel == search.channel) begin
+        search_offer_withdrawn <= 1'b1;
+      end
+      if (record_leaves && built_channel == search_running_channel) begin
+        search_running_withdrawn <= 1'b1;
+      end
+      if (withdrawn_window != '0) withdrawn_window <= withdrawn_window - 1'b1;
+      if (result_valid && result_ready) begin
+        search_running <= 1'b0;
+        if (result_named && search_running && search_running_withdrawn
+            && result_channel == search_running_channel) begin
+          withdrawn_window  <= ResultTaskCycles;
+          withdrawn_channel <= result_channel;
+        end
+      end
+      if (search_valid && search_ready) begin
+        search_running <= 1'b1;
+        search_running_channel <= search.channel;
+        search_running_withdrawn <= search_offer_withdrawn
+            || (record_leaves && built_channel == search.channel);
+      end
+    end
+  end
+
+  // Check that the result of a withdrawn request changes nothing in the task that takes it
+  a_withdrawn_result_dropped :
+  assert property (@(posedge clk) disable iff (rst)
+    withdrawn_window != '0 |-> !(built_valid && built_channel == withdrawn_channel)
+      && !(handoff_valid && !handoff_valid_last))
+  else $error("%m: result of a withdrawn search request changed channel %0d", withdrawn_channel);
 
   // Check the handshakes of the outputs
   a_commit_stable :
@@ -146,6 +211,13 @@ bind chp_seq chp_seq_checker seq_checker (
     .record_valid(event_records.valid),
     .record_ready(event_records.ready),
     .record(event_records.record),
+    .result_valid(acq_results.valid),
+    .result_named(acq_results.payload.named_channel),
+    .result_channel(acq_results.payload.channel),
+    // Records as they are built, ahead of the record queue
+    .built_valid(record_now),
+    .built_channel(task_channel),
+    .built_search_pending(next.search_pending),
     .idu_event_ready(idu_events.ready),
     .loop_event_ready(loop_events.ready),
     .result_ready(acq_results.ready),
