@@ -1393,7 +1393,9 @@ runs the two that measure these figures alone. The targets are the specification
    * - Standard cells of ``chp_loop`` with the Kalman program at full size (48 channels), SRAM
        macros excluded
      - 50,000
-     - 48,185 (6,374 flops)
+     - 57,355 (7,551 flops), over the budget. 48,185 cells before the three global gain sets, the
+       next-length rule and the wait rule. The register block takes 8,435 cells with the gain sets,
+       the sequencer 33,127, the handoff unit 6,770 and the queue 4,061
      - ``make synth_unit UNIT=chp_loop``
 
 The Kalman filter's jitter is above the PLL's because the reset ``h0`` and ``h-2`` describe a

@@ -202,7 +202,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | Units within their standard-cell budgets at full size | every unit | 6 of 11; 1,107,576 standard cells in all (`doc/physical.rst`) | `make synth` |
 | Dual build at full size (`chp_l5_dual_top`, 12 slices): standard cells, and setup at the slow corner after `repair_design` without wires | no negative slack | 1,133,854 cells and 131 macros; met, worst slack +0.99 ns (loop engine handoff into its multiplier); Yosys took 2 h 8 min on a shared machine | `make synth SYNTH_TOP=chp_l5_dual_top` |
 | Standard cells of `chp_dma` at full size | 15,000 | 24,982 | `make synth_unit UNIT=chp_dma` |
-| Standard cells of `chp_loop` with the Kalman program at full size | 50,000 | 48,185 | `make synth_unit UNIT=chp_loop` |
+| Standard cells of `chp_loop` with the Kalman program at full size | 50,000 | 57,355, with the three global gain sets and the wait rule (48,185 before them) | `make synth_unit UNIT=chp_loop` |
 | Standard cells of `chp_idu` at full size | 40,000 | 98,201 | `make synth_unit UNIT=chp_idu` |
 | Standard cells of `chp_acq` at full size | 60,000 | 173,175, of which 117,428 in the FFT | `make synth_unit UNIT=chp_acq` |
 | Standard cells of one correlator slice | about 20,000 | 36,307 | `make synth_unit UNIT=chp_corr_slice` |
@@ -261,17 +261,16 @@ Targets missed:
   shared cores against 30, after the split into `make test` and `make regress` and cheaper builds
   and mutant runs (see the test section). It was not run on two cores. The builds are nearly half of
   it, and `tb_loop` alone takes 840 CPU seconds.
-- Area is over the plan's budgets in five units after two or more attempts each. The last
+- Area is over the plan's budgets in six units, five of them after two or more attempts each. The last
   full-size `make synth` of the single build gave 1,107,576 standard cells, with the correlator at
   664,882 against 260,000, `chp_acq` at 188,609 against 60,000, the IDU at 103,067 against 40,000,
   `chp_regs` at 25,071 and `chp_dma` at 25,070 against 15,000 each (`doc/physical.rst`). One
   correlator slice gives 36,307 cells in `make synth_unit UNIT=chp_corr_slice` against about 20,000,
-  and the FFT alone 62,831 in `make fft_area` against its share of 25,000. The loop engine's three
-  global gain sets add about 960 flops and two 30-word read multiplexers to an engine that measured
-  48,185 cells against 50,000, and the next-length rule adds about 70 flops more, so it is probably
-  over its budget; it was not synthesized again. `chp_seq` went from 14,642 to 15,511 cells against
-  15,000 with the rule for records after an abort (`make synth_unit UNIT=chp_seq`, one attempt). `make synth_unit` on a later
-  tree gives the IDU 98,201 cells and the acquisition engine 173,175, split by module in
+  and the FFT alone 62,831 in `make fft_area` against its share of 25,000. The loop engine, at
+  48,185 cells against 50,000 before its three global gain sets, the next-length rule and the wait
+  rule, now gives 57,355 cells and 7,551 flops (`make synth_unit UNIT=chp_loop`, first run after
+  those changes), of which its register block takes 8,435 with the gain sets. `make synth_unit` on
+  a later tree gives the IDU 98,201 cells and the acquisition engine 173,175, split by module in
   `doc/physical.rst`. In the flow's synthesis the FFT takes 117,428 of them, against 62,831 in
   `make fft_area`, which uses another synthesis script.
 - `make synth` of the single build was not run again on this release's tree, so the Yosys time of
