@@ -367,6 +367,21 @@ reaches the same case, marked "in CI".
        an abort acknowledge waits until the queue is empty (sequencer document, Record queue).
      - ``seq_record_burst``, ``top_abort_new_work`` and ``top_abort_new_work_backpressure`` (the two
        records now land 8 to 12 cycles apart, each checked against the model)
+   * - TR-22
+     - A narrow search request that waited behind another search stayed offered after its channel's
+       search timed out, and the acquisition engine still ran it about 20 ms later. Its result was
+       taken as a named result, so with ``AutoHandoff`` set a result above threshold would have handed
+       off a channel that the sequencer had given up, or one that the host had retasked.
+     - medium
+     - A request is withdrawn when its channel stops waiting for it (a result, a search timeout, a
+       host handoff, a retask, a release or an abort). A request not yet offered is dropped, and the
+       result of an offered or running one is dropped with ``ResultDropped`` set and no stage change,
+       record or handoff request. The sequencer tells its own answer from a host job's result by
+       their order, and a checker assertion follows the same request from the ports (sequencer
+       document, Narrow search).
+     - ``seq_search_withdrawn`` (a timeout while the request waits at the port, a release and a host
+       retask while it runs, an abort while it waits, a second search while a withdrawn one runs,
+       each answered above threshold with ``AutoHandoff`` set), ``cascade_nh20_timeout_short``
    * - VR-5
      - With a 20 ms pull-in, channel 5's narrow search request waited behind channel 3's search,
        which the acquisition document allows, and ``cascade_nh20_timeout`` checked the requests 1 ms

@@ -287,6 +287,11 @@ Targets missed:
 
 Known weaknesses:
 
+- A narrow search request whose channel stopped waiting for it still occupies the acquisition
+  engine until it ends (about 20 ms), because an offered request cannot be withdrawn, and host
+  acquisition commands are refused with `AcqErrorBusy` meanwhile. Its result is dropped. After an
+  acquisition soft reset drops a running request, the next result that names the channel is taken
+  as that request's answer (sequencer document, Narrow search).
 - The heading checks have little margin left. In the last `make regress`, `heading_pairs` gave a
   worst pair error of 0.0541 cycle against its limit of 0.06 (0.0256 on an earlier tree), on pair
   2/3 a few ms after the pairing commit while channel 2 was still in FLL pull-in, and
