@@ -227,19 +227,8 @@ Not measured in this release: a completed layout of the other units (`make pnr`,
 
 ## Known issues
 
-One regression test is listed in `dv/known_issues.txt`, where it fails without failing
-`make regress`:
-
-- `retune_pll_length` commits a change from 1 ms to 20 ms pilot intervals to a channel tracking on a
-  40 Hz PLL2 with FLL assist, which moves to a 10 Hz PLL3, and back to 1 ms later. Every job, rate
-  write and record matches the tracking model, but the second 20 ms loop record has lost phase lock
-  (frequency and code lock hold), and 11 of the 12 1 ms records after the return lack phase lock.
-  The loop engine spreads only the Kalman step's rates over the wait up to the next interval, and a
-  PLL or FLL-assisted PLL job before the change still leaves its proportional phase correction in
-  force for the wait and the first 20 ms interval. A PLL2 at 20 ms lost lock in the same way with
-  both switches on the interval grid, so that is not the whole cause, which was not traced.
-
-It also holds one mutant row, which is reported by `make mutants` without failing it:
+No test is listed in `dv/known_issues.txt`. It holds one mutant row, which is reported by
+`make mutants` without failing it:
 
 - Row 49 (`chp_idu_wipe.sv`, a cast to 28 bits instead of 30) survives `idu_random`. The prompt sum
   is already 28 bits wide and signed, so the assignment's sign extension gives the same value, and
@@ -313,11 +302,15 @@ Known weaknesses:
   would again lose one NH20 period.
 - A PLL or FLL-assisted PLL job before a change from 1 ms to 20 ms leaves its proportional phase
   correction in force for the wait up to the next interval and the first 20 ms interval, as the
-  Kalman step did before its fix (`retune_pll_length`, listed above). A float model of the loop
-  equations gives about twice the phase error in that interval (0.039 against 0.020 cycle rms at
-  31 dB-Hz), and `cascade_track`'s phase lock at the change depends on the timing of the commit.
-  A rule that scales the proportional term by the length over the length plus the wait was
-  worked out but not built.
+  Kalman step did before its fix. A float model of the loop equations gives about twice the phase
+  error in that interval (0.039 against 0.020 cycle rms at 31 dB-Hz). `retune_pll_length` (a 40 Hz
+  PLL2 with FLL assist going to a 10 Hz PLL3 at 20 ms and back) passed in the last `make regress`,
+  but with the same seed on an earlier tree of this release, whose testbench drew other noise, it
+  lost phase lock in the second 20 ms record and in 11 of the 12 1 ms records after the return, and
+  a PLL2 kept at 20 ms lost lock in the same way with both switches on the interval grid. The lock of
+  a PLL across a change of length therefore depends on the noise and the timing of the commit, as
+  `cascade_track`'s does. A rule that scales the proportional term by the length over the length
+  plus the wait was worked out but not built.
 - A change from 20 ms back to 1 ms that does not meet the interval grid cannot use the wait rule,
   because the last 20 ms job runs before the switch. Aligning the correlator's NH20 hold with the
   integration unit's grid would cover it. `retune_kalman_length` holds all three locks through such
