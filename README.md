@@ -179,7 +179,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | Full search of one PRN, 41 bins of 500 Hz, 10 blocks, both hypotheses, at 32,768 points | 493 ms budget, 600 ms limit | 40,337,701 engine cycles, 492.88 ms at 81.84 MHz, with 1,853,858 checks against the model and none failed (the run takes about 4,300 CPU seconds, so it is not in CI) | `make acq_search` |
 | Peak-to-floor ratio against a NumPy float64 search of the exported snapshot, with code phase and bin | within 1.0 dB, equal | 0.00 dB and 0.01 dB on two PRNs, equal | `make test` (`acq_cold`) |
 | Engine cycles of one 32,768-point pass | 32,768 a pass | 32 passes and 364 cycles in a full-size job | `make test` (`acq_full_size`) |
-| Heading: pair phase-difference records against the model's value, dual build | equal | equal, every pair record in order; worst 0.0541 cycle from the signal's offset in `heading_pairs` and 0.0443 in `heading_pair_move` (limit 0.06) | `make test` (`heading_pair_move`), `make regress` (`heading_pairs`) |
+| Heading: pair phase-difference records against the model's value, dual build | equal | equal, every pair record in order; worst 0.0231 cycle from the signal's offset in `heading_pairs` (0.0541 on an earlier tree) and 0.0443 in `heading_pair_move` (limit 0.06) | `make test` (`heading_pair_move`), `make regress` (`heading_pairs`) |
 | Decoded navigation bits against the model's Viterbi decoder on the same soft symbols, top level | equal | equal on four channels from 30 to 40 dB-Hz, with two slips and one erased symbol (4 records, depth 1) | `make test` (`fec_bits`) |
 | Abort to idle, all 48 channels aborted together while running with records in flight, nothing of an aborted task in memory after its abort | 4,092 cycles (50 µs) | 918 cycles (11.2 µs), on channel 47; no record of an aborted task after its abort | `make test` (`top_abort_all`) |
 | Noise-only channels meeting a stage's lock requirement within its dwell, at least 100,000 noise-only dumps through each of pull-in, NH20 search and tracking steps 0 and 1, reset lock settings | none | none (0 of 100, 500, 500 and 500 runs); per decision: code lock 3.2e-3, 1.1e-2, 3.2e-3 and 2.2e-4, and in tracking step 1 frequency lock 1.4e-2 and phase lock 1.2e-1; no NH20 phase decided in 1,000 searches | `make regress` (`idu_noise_locks_reset`) |
@@ -189,7 +189,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | Kalman tracking across a change of coherent length from 1 ms to 20 ms and back, lowest smoothed phase lock | 0.8 | 0.907, 0.977 and 0.926 in the three segments | `make test` (`loop_kalman_length`) |
 | Reacquisition start wait, loop fault just after the commit of tracking step 1 was armed, reset stage registers | 61 ms computed, 65 ms reset start lead | 60.0 ms, start not refused | `make test` (`seq_start_lead`) |
 | Sequencer cascade from handoff to a 10 Hz pilot PLL at 20 ms, each stage on its own gain set | all three locks | all three lock flags on every 20 ms packet from the second on, both channels; dumps, packets and rate writes bit-exact | `make regress` (`cascade_track`), `make test` (`cascade_track_short`, two 20 ms packets) |
-| Mean C/N0 reading against the estimator's expectation for the front-end model's satellites, 1 ms pilot, open loop | within the derived tolerance | 35 dB-Hz: 31.23 against 31.31 dB-Hz (±2.07); 42 dB-Hz: 37.97 against 38.71 (±1.50); 50 dB-Hz: 46.68 against 46.67 (±1.60); mean offset −0.31 dB (±1.17) | `make regress` (`top_cn0_truth`) |
+| Mean C/N0 reading against the estimator's expectation for the front-end model's satellites, 1 ms pilot, open loop | within the derived tolerance | 35 dB-Hz: 31.71 against 31.38 dB-Hz (±2.01); 42 dB-Hz: 38.31 against 38.35 (±1.51); 50 dB-Hz: 46.66 against 46.67 (±1.63); mean offset +0.11 dB (±1.15) | `make regress` (`top_cn0_truth`) |
 | Viterbi steps per second, traceback depth 64 (48 channels at 50 bps need 2,400) | 2,400 | 478,596 (171 cycles a step) | `make test` (`fec_throughput48`) |
 | Correlator invariants at one slice (`chp_corr`, four channels) | proved | all three proved unbounded (four tasks) | `make formal` |
 | Snapshot memory with one owner at a time, freed by the owner's soft reset (`chp_snapshot`, 20 samples) | proved | proved unbounded; the whole target in 1 min 50 s on a loaded machine | `make formal` |
@@ -281,12 +281,13 @@ Known weaknesses:
   acquisition commands are refused with `AcqErrorBusy` meanwhile. Its result is dropped. After an
   acquisition soft reset drops a running request, the next result that names the channel is taken
   as that request's answer (sequencer document, Narrow search).
-- The heading checks have little margin left. In the last `make regress`, `heading_pairs` gave a
-  worst pair error of 0.0541 cycle against its limit of 0.06 (0.0256 on an earlier tree), on pair
-  2/3 a few ms after the pairing commit while channel 2 was still in FLL pull-in, and
-  `heading_pair_move` gave 0.0443. The change between the trees was not traced.
-- In `cascade_loss` the reacquisition from the anchor now starts 0.216 chip and 35.2 Hz off, more
-  than the 25 Hz handoff budget that the loop document sets for search results. Nothing checks an
+- The heading checks have little margin on some noise draws. On an earlier tree of this release,
+  whose testbench drew other noise, `heading_pairs` gave a worst pair error of 0.0541 cycle against
+  its limit of 0.06, on pair 2/3 a few ms after the pairing commit while channel 2 was still in FLL
+  pull-in, and `heading_pair_move` gave 0.0443. The last `make regress` gave 0.0231.
+- In `cascade_loss` the reacquisition from the anchor started 0.216 chip and 35.2 Hz off on an
+  earlier tree of this release, more than the 25 Hz handoff budget that the loop document sets for
+  search results, and 0.248 chip and 22.8 Hz off in the last `make regress`. Nothing checks an
   anchor's error against a budget.
 - The reset lock settings lock satellites of 34 dB-Hz of total C/N0 or more. Weaker ones need the
   weak-signal setting of the tracking document, which locks 31 dB-Hz total after 1.4 s median and
