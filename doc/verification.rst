@@ -1321,6 +1321,14 @@ The table gives one run of the 20 tests of ``dv/*/regress.txt`` alone, each at i
 ``make regress``). The CI tests were not part of this run. The CPU seconds are those the runner
 printed, on the shared 8-core machine at a load of 10 to 23, and ``dv/test_seconds.txt`` holds them.
 
+The 22 regression tests of the final tree of this release (with ``cascade_nh20_timeout`` and
+``retune_pll_length``) were run again the same way at three jobs, and all 22 passed, with 1,489 CPU
+seconds of builds and 4,411 of tests. Their figures differ from the table where the noise drawn by
+the testbench changed: ``heading_pairs`` gave a worst error of 0.0231 cycle, ``top_cn0_truth`` read
+31.71, 38.31 and 46.66 dB-Hz against 31.38, 38.35 and 46.67 (mean offset +0.11 dB), the
+reacquisition of ``cascade_loss`` started 0.248 chip and 22.8 Hz off, and ``retune_pll_length``
+held all three locks in both 20 ms records and in the 12 records of 1 ms after the return.
+
 .. list-table:: Regression tests (``make regress``)
    :header-rows: 1
 
