@@ -69,6 +69,13 @@ export MACRO_PLACE_HALO = 20 20
 ifeq ($(UNIT),chp_fec)
   export MACRO_PLACE_HALO = 40 40
 endif
+
+# Spread the DMA's cells, because at 35 % utilization its landing-register multiplexers left
+# global routing with 37,251 overflowed tracks
+ifeq ($(UNIT),chp_dma)
+  export CORE_UTILIZATION = 20
+  export PLACE_DENSITY = 0.45
+endif
 export PDN_TCL = $(SYN_DIR)/pdn.tcl
 
 # Fill without decap cells, which break rule M1.b in the PDK's DRC deck
