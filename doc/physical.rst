@@ -456,10 +456,17 @@ step and the slack after global routing, with parasitics estimated from the glob
      - Passes, 1 h 4 min of flow steps (stopped after fill and picked up for the final report)
 
 ``chp_fe`` ran on the RTL of an earlier tree whose front end is the same as this release's. Its
-run stopped after the fill step and was picked up from there for the final report. ``chp_fec``,
-``chp_dma`` and ``chp_regs`` were started after it, and the other units (``chp_seq``,
-``chp_loop``, ``chp_corr``, the IDU's submodules and ``chp_acq``) were not started in this
-release, so ``make pnr`` does not pass yet. The detailed router of ``chp_timebase`` went from 5,729 violations in its first
+run stopped after the fill step and was picked up from there for the final report. The first runs of
+``chp_fec`` and ``chp_dma`` stopped in global routing with congestion (``GRT-0116``). In
+``chp_fec`` the overflow (8,799 tracks) lay in tiles without capacity beside the three stacked
+survivor tiles of the Viterbi decoder, so its second run places the macros with a halo of 40 µm
+instead of 20 µm, and it passed global routing. In ``chp_dma``, whose two macros are small, the
+overflow (37,251 tracks, Metal3 and Metal4 the worst) comes from the landing registers' wide
+multiplexers, so its second run lowers the utilization to 20 % and the placement density to 0.45
+(``syn/config.mk``). When this release was made, the second run of ``chp_fec`` was in detailed
+routing, ``chp_regs`` in its first run and the second run of ``chp_dma`` waiting. The other units
+(``chp_seq``, ``chp_loop``, ``chp_corr``, the IDU's submodules and ``chp_acq``) were not started,
+so ``make pnr`` does not pass yet. The detailed router of ``chp_timebase`` went from 5,729 violations in its first
 pass to none, and the second routing after timing repair ended with none as well.
 
 In ``chp_snapshot`` the final worst setup path runs from the input port ``csr.write_strobe[1]``
