@@ -243,8 +243,10 @@ Targets missed:
   hold +0.194 and +0.180 ns fast, no router violation, no unrouted net). The snapshot memory, on its
   second attempt, is routed with no violation and no unrouted net but misses setup by 1.032 ns and
   hold by 0.393 ns at the slow corner and hold by 0.137 ns at the fast corner, on paths from input
-  ports through hold delay cells and into its SRAM macros (`doc/physical.rst`). The other units
-  have not completed the flow, so the layout checks of the requirements are unmet. The IDU's own
+  ports through hold delay cells and into its SRAM macros (`doc/physical.rst`). The first runs of
+  `chp_fec` and `chp_dma` stopped in global routing on congestion, and their second runs (a wider
+  macro halo, a lower utilization) had not completed. The other units have not completed the flow,
+  so the layout checks of the requirements are unmet. The IDU's own
   logic (5,643 cells) and the paths between its submodules are not covered by any layout run.
 - The CI run costs 9,852 CPU seconds against 9,000 and took 43 minutes of wall time on eight
   shared cores against 30, after the split into `make test` and `make regress` and cheaper builds
