@@ -142,18 +142,19 @@ prints their sum.
 
 The CI run (`make lint elab test coverage formal mutants`) is meant to finish in half an hour and
 to cost no more than 9,000 CPU seconds, so that it also fits 120 minutes on a machine with two cores.
-The last `.ci/run` on a clean clone with an empty HOME and an empty compiler cache passed in 43 min
-26 s of wall time on an 8-core machine that two layout runs and a synthesis run shared, with
-9,852 CPU seconds (157 min 20 s user and 6 min 53 s system, from `time bash .ci/run`). Both targets
-are missed. The run was not made on two cores, and at two jobs it would take at least 82 minutes,
-the CPU time halved.
+The last `.ci/run` on a clean clone with an empty HOME and an empty compiler cache ran under
+`taskset -c 0,1`, with the runner at two jobs, beside two niced layout runs on the other cores of
+an 8-core machine. It passed in 77 min 41 s of wall time with 9,072 CPU seconds (144 min 49 s user
+and 6 min 23 s system, from `time bash .ci/run`), so a 2-core machine fits the 120 minutes, but the
+CPU target is missed by 72 seconds. This tree was not run on eight cores. The CI run of the earlier
+tree that landed before it took 26 min 14 s on eight cores, with 9,852 CPU seconds.
 
 | Phase | CPU seconds | Measured with |
 | --- | --- | --- |
-| 31 testbench builds, with coverage, from an empty compiler cache | 4,213 | `make test` |
-| 198 tests, with coverage | 4,438 | `make test` |
-| 42 mutant rows, after the builds of `make test` | 960 | `make mutants` |
-| Lint, elaboration, header check, coverage merge and five proofs | about 240, the rest of the total | `make lint elab coverage formal` |
+| 28 testbench builds, with coverage, from an empty compiler cache | 2,832 | `make test` |
+| 200 tests, with coverage | 5,107 | `make test` |
+| 42 mutant rows, after the builds of `make test` | 902 | `make mutants` |
+| Lint, elaboration, header check, coverage merge and five proofs | about 230, the rest of the total | `make lint elab coverage formal` |
 
 ## Measured results
 
@@ -194,7 +195,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | Correlator invariants at one slice (`chp_corr`, four channels) | proved | all three proved unbounded (four tasks) | `make formal` |
 | Snapshot memory with one owner at a time, freed by the owner's soft reset (`chp_snapshot`, 20 samples) | proved | proved unbounded; the whole target in 1 min 50 s on a loaded machine | `make formal` |
 | Mutants, one-line faults drawn across the units | every one killed, at most two waived | 42 rows: 39 killed, 2 waived as equivalent (rows 25 and 43) and 1 equivalent beyond the two waivers, listed as a known issue (row 49), in a full run on a clean clone of this tree | `make mutants` |
-| RTL line and branch points hit, over `rtl/`, by the 17 testbenches that count line points (`doc/verification.rst`) | 90 % in every unit and in total | 97.8 % of lines and 97.1 % of branches in total, every unit at 94.6 % or more (`loop` branches lowest) | `make coverage` |
+| RTL line and branch points hit, over `rtl/`, by the 17 testbenches that count line points (`doc/verification.rst`) | 90 % in every unit and in total | 97.5 % of lines and 97.2 % of branches in total, every unit at 94.4 % or more (`snapshot` branches lowest, `loop` lines 94.9 %) | `make coverage` |
 | Cover points of the test plan (`doc/verification.rst`) hit | every one of 18 | 18 of 18 | `make coverage` |
 | Standard cells of the FFT alone (`chp_acq_fft`), 32,768 points | 25,000 (its share of 60,000 for `chp_acq`) | 62,831, with the delay lines of 32 samples and longer in SRAM macros | `make fft_area` |
 | Yosys time of the full-size synthesis (`chp_l5_top`, 12 slices) | 1 h | 52 min 22 s at the start of this release; 1 h 18 min 58 s on the final correlator, with 2,268 CPU seconds on four cores that a test run shared | `make synth` |
@@ -248,10 +249,12 @@ Targets missed:
   macro halo, a lower utilization) had not completed. The other units have not completed the flow,
   so the layout checks of the requirements are unmet. The IDU's own
   logic (5,643 cells) and the paths between its submodules are not covered by any layout run.
-- The CI run costs 9,852 CPU seconds against 9,000 and took 43 minutes of wall time on eight
-  shared cores against 30, after the split into `make test` and `make regress` and cheaper builds
-  and mutant runs (see the test section). It was not run on two cores. The builds are nearly half of
-  it, and `tb_loop` alone takes 840 CPU seconds.
+- The CI run costs 9,072 CPU seconds against 9,000, after two rounds of cuts (the split into
+  `make test` and `make regress`, cheaper builds and mutant runs, the loop and register-file
+  testbenches' tasks in classes, and one build for the two-slice single configuration). On two
+  cores at two jobs it passed in 77 min 41 s. Its wall time on eight cores was not measured on this
+  tree (26 min 14 s for the earlier tree). The tests are now the larger part (5,107 CPU seconds),
+  led by `retune_kalman_length`, `cascade_track_short` and `seq_start_lead`.
 - Area is over the plan's budgets in six units, five of them after two or more attempts each. The last
   full-size `make synth` of the single build gave 1,107,576 standard cells, with the correlator at
   664,882 against 260,000, `chp_acq` at 188,609 against 60,000, the IDU at 103,067 against 40,000,
