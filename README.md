@@ -147,7 +147,7 @@ The last `.ci/run` on a clean clone with an empty HOME and an empty compiler cac
 an 8-core machine. It passed in 77 min 41 s of wall time with 9,072 CPU seconds (144 min 49 s user
 and 6 min 23 s system, from `time bash .ci/run`), so a 2-core machine fits the 120 minutes, but the
 CPU target is missed by 72 seconds. This tree was not run on eight cores. The CI run of the earlier
-tree that landed before it took 26 min 14 s on eight cores, with 9,852 CPU seconds.
+tree that landed before it took 26 min 14 s on eight cores.
 
 | Phase | CPU seconds | Measured with |
 | --- | --- | --- |
