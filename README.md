@@ -281,6 +281,12 @@ Targets missed:
 
 Known weaknesses:
 
+- The IDU's CORDIC is a fully unrolled pipeline of 16 stages (14,301 cells) that takes seven
+  operations a job, so it does not share its stages as the plan's area rule asks. Sharing them would
+  move the fixed result latency of 20 cycles and lengthen the job. The integration sums now share
+  eight adders over window cycles 5 to 8, and their state holds partial sums in cycles 6 to 8, which
+  nothing reads then but no assertion checks. `chp_loop_sequencer.sv` has about 745 lines, past the
+  split guide of the requirements.
 - A narrow search request whose channel stopped waiting for it still occupies the acquisition
   engine until it ends (about 20 ms), because an offered request cannot be withdrawn, and host
   acquisition commands are refused with `AcqErrorBusy` meanwhile. Its result is dropped. After an
