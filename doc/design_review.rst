@@ -357,8 +357,9 @@ reaches the same case, marked "in CI".
        a rate.
      - ``retune_kalman_length`` (1 ms to 20 ms off the grid, both 20 ms records and the 1 ms records
        after the return to 1 ms in all three locks, every job against the program model),
-       ``loop_kalman_length``, ``loop_function``. The PLL's form of the fault is listed
-       (``retune_pll_length``, in ``make regress``).
+       ``loop_kalman_length``, ``loop_function``. The PLL's form of the fault is listed as a
+       weakness (``retune_pll_length`` in ``make regress`` passed on the final tree and failed with
+       other noise on an earlier one).
    * - TR-21
      - Two channels changed stage 8 cycles apart, and the second stage-change record met the DMA's
        busy landing register and was dropped (``top_abort_new_work``, first run).
