@@ -88,6 +88,7 @@ plusarg still reach what they check, for example lock in `cascade_track_short`.
 | `track_epochs` | latches at 1, 10 and 100 Hz | `top_latch_rollover`, `retune_epoch_rate`, `retune_loop_switch` (latches against the model) |
 | `heading_pairs` | pair records | `heading_pair_move`, the same run with a pair moved to the other antennas |
 | `fe_conditioning_dme` | closed loop through a pulse burst | `acq_blank_capture` (capture through a burst), `fe_blanking_dual`, `fe_blank_dme` |
+| `retune_pll_length` | a PLL across a change of coherent length and back, added as a regression test | `retune_kalman_length`, the same commits on the Kalman filter |
 | `retune_acquisition` | acquisition reprogrammed while tracking | `acq_blank_capture` (searches while a channel runs), `retune_prn` (untouched channels bit-identical) |
 | `top_commit_running` | commit on a running channel with the page lock | `regs_commit` (page lock), `retune_nh20_commit` (NH20 hold), `top_commit_idle` (refusal) |
 | `top_dual_pair` | pairing in the dual build | `top_dual_pair_commit`, `top_dual_pair_retask` |
