@@ -76,6 +76,13 @@ ifeq ($(UNIT),chp_dma)
   export CORE_UTILIZATION = 20
   export PLACE_DENSITY = 0.45
 endif
+
+# Spread the register file's cells for the same reason (24,034 overflowed tracks at 35 %, Metal2
+# and Metal3 the worst)
+ifeq ($(UNIT),chp_regs)
+  export CORE_UTILIZATION = 20
+  export PLACE_DENSITY = 0.45
+endif
 export PDN_TCL = $(SYN_DIR)/pdn.tcl
 
 # Fill without decap cells, which break rule M1.b in the PDK's DRC deck
