@@ -247,8 +247,10 @@ largest ``|v|`` and ``b`` its bit length (0 when ``m`` is 0). Each value becomes
 so the largest lands between 2^19 and 2^20. For a ratio the pair is (divisor, dividend) and ``m`` is
 taken over both.
 
-The CORDIC takes one operation per cycle. Its x and y paths are 26 bits wide (inputs are scaled by 4
-on entry), and every iteration uses an arithmetic right shift.
+The CORDIC has eight stages, and every operation passes through them twice, so iteration ``i`` runs
+in stage ``i mod 8``. An operation is taken by the first stage again 8 cycles after it entered, and
+no new operation can enter in that cycle (see `Shared datapath`_). Its x and y paths are 26 bits
+wide (inputs are scaled by 4 on entry), and every iteration uses an arithmetic right shift.
 
 Circular vectoring gives the angle and magnitude of ``(x, y)``. The angle register ``z`` is 18 bits
 and wraps, one cycle being 2^18.
@@ -1019,7 +1021,7 @@ to the interval sum in cycle 6 and the pilot dump in cycle 7. A seventh adder fo
 in cycle 5, where the soft symbol reads it in cycle 6, and the two block sums in cycles 6 and 7. The
 block power takes one square in cycle 7 and the other in cycle 8. Every sum is final in cycle 9,
 when the state is written back. The discriminator job of the dump starts in window cycle 9 and lasts
-49 cycles, so two jobs overlap at most. Each step of a job (normalization, product sums, filters,
+48 cycles, so two jobs overlap at most. Each step of a job (normalization, product sums, filters,
 logarithms and the C/N0 level) has one datapath that serves whichever job has reached that step,
 because two jobs started at least 32 cycles apart never reach the same step together.
 
@@ -1037,15 +1039,61 @@ because two jobs started at least 32 cycles apart never reach the same step toge
      - Block power of the window (window cycles 7 and 8)
    * - Multiplier, 18 by 16 bits, two stages
      - C/N0 scale and dot-product scale of the job
-   * - Normalizer and CORDIC, one operation per cycle
-     - Every angle, magnitude and ratio of the job
+   * - Normalizer, and CORDIC of eight stages run twice
+     - Every angle, magnitude and ratio of the job (job cycles 3 to 6, 9, 10 and 26)
    * - Multiplier of the NH20 search
      - Detection threshold of the search
 
-The CORDIC has one iteration per pipeline stage. Linear vectoring never changes ``x``, so ``x``
-serves as the divisor and the two modes share the ``y`` and ``z`` adders of each stage. The unit
-checker asserts that two jobs never meet on a step and that a job never uses the shared multiplier
-in the cycles of the C/N0 squares.
+A job issues seven CORDIC operations, each of which gives its result 20 cycles after its issue:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job cycle
+     - Operation
+     - Result used in job cycle
+   * - 3
+     - Circular vectoring of ``P'`` (``theta``)
+     - 24 (FLL error), 25 (pair)
+   * - 4
+     - Circular vectoring of ``E'`` (``|E|``)
+     - 25 (DLL operands)
+   * - 5
+     - Circular vectoring of ``L'`` (``|L|``)
+     - 25 (DLL operands, taken from the CORDIC output)
+   * - 6
+     - Ratio ``n`` of the C/N0 block
+     - 27
+   * - 9
+     - Ratio ``c`` of the phase lock detector
+     - 30
+   * - 10
+     - Ratio of the dot-product discriminator
+     - 32
+   * - 26
+     - Ratio of the DLL discriminator
+     - 47 (packet)
+
+The job ends in job cycle 47, when it writes the packet and the tracking state. An operation
+returns to the first CORDIC stage 8 cycles after its issue, so no two operations may be issued
+exactly 8 cycles apart. The schedule keeps the seven issues of a job within 24 cycles (3 to 26)
+and never 8 apart, and the issues of two jobs, which start at least 32 cycles apart, are then at
+least 9 cycles apart. The DLL operands add ``|E|`` to the late magnitude in the cycle in which the
+CORDIC delivers it, because one more cycle would put the DLL issue at job cycle 27, 8 cycles before
+the prompt issue of a job that starts 32 cycles later.
+
+The unit has cycles to spare. 48 channels at 1 ms give 48 jobs per millisecond, which is one job
+every 1,705 cycles at 81.84 MHz, against the 32 cycles that the unit needs between dumps. The CORDIC
+can hold 8 operations in every 16 cycles, 16 in the 32 cycles between two jobs, of which a job
+uses 7.
+
+Linear vectoring never changes ``x``, so ``x`` serves as the divisor and the two modes share the
+``y`` and ``z`` adders of each stage. A stage selects its shift and its angle step by the pass,
+and the first stage also selects between a new operation and one that returns. The first stage
+therefore has two multiplexers ahead of its 26-bit adders and the others one, where the unrolled
+pipeline had none. The unit checker asserts that two jobs never meet on a step,
+that a job never uses the shared multiplier in the cycles of the C/N0 squares, and that no CORDIC
+operation is issued in a cycle in which one returns.
 
 .. list-table:: Full-size synthesis of the unit (``make synth_unit UNIT=chp_idu``, single build)
    :header-rows: 1
@@ -1261,7 +1309,9 @@ record. Assertions are on and the state starts random.
    * - Test
      - Contents
    * - ``idu_cordic_random``, ``idu_cordic_random_second_seed``
-     - 200,000 CORDIC operations each against the bit-exact iteration and real arithmetic
+     - 200,000 CORDIC operations each against the bit-exact iteration and real arithmetic, offered
+       in every cycle that the CORDIC takes one, which must be every cycle but the one 8 cycles
+       after each operation it took
    * - ``idu_random``, ``idu_random_second_seed``
      - Dual build, NH registers at their reset values, with the directed parts above
    * - ``idu_random_nh``

@@ -13,6 +13,9 @@ module tb_idu_cordic;
   localparam real MagnitudeAbsoluteBound = 4.0;
   localparam real RatioBound = 1.25;
 
+  // An operation comes back to the ring entry this many cycles after it is taken
+  localparam int unsigned RingCycles = 8;
+
   typedef struct {
     logic linear;
     int x;
@@ -29,6 +32,7 @@ module tb_idu_cordic;
   logic clk = 1'b0;
   logic rst;
   logic in_valid;
+  logic in_ready;
   logic in_linear;
   logic signed [InputWidth-1:0] in_x;
   logic signed [InputWidth-1:0] in_y;
@@ -44,6 +48,8 @@ module tb_idu_cordic;
   int checked;
   int errors;
   int total_operations;
+  logic [RingCycles-1:0] taken_history;
+  int busy_cycles;
   real worst_angle;
   real worst_magnitude;
   real worst_ratio;
@@ -57,6 +63,7 @@ module tb_idu_cordic;
     .clk(clk),
     .rst(rst),
     .in_valid(in_valid),
+    .in_ready(in_ready),
     .in_linear(in_linear),
     .in_x(in_x),
     .in_y(in_y),
@@ -225,15 +232,34 @@ module tb_idu_cordic;
     end
   end
 
+  // Check that the ring refuses exactly the cycles in which an operation taken 8 cycles earlier
+  // comes back to its entry
+  always @(posedge clk) begin
+    if (rst) begin
+      taken_history <= '0;
+    end else begin
+      if (in_ready !== !taken_history[RingCycles-1]) begin
+        fail($sformatf("in_ready %b with an operation %staken %0d cycles earlier", in_ready,
+                       taken_history[RingCycles-1] ? "" : "not ", RingCycles));
+      end
+      if (!in_ready) busy_cycles++;
+      taken_history <= {taken_history[RingCycles-2:0], in_valid && in_ready};
+    end
+  end
+
+  // Offer an operation in every cycle that the ring takes one, less the gaps
   task automatic drive(int count, int gap_percent);
-    for (int n = 0; n < count; n++) begin
+    int n;
+    n = 0;
+    while (n < count) begin
       operation_t op;
       @(negedge clk);
-      if ($urandom_range(99, 0) < gap_percent) begin
+      if (!in_ready || $urandom_range(99, 0) < gap_percent) begin
         in_valid = 1'b0;
         in_x = InputWidth'($urandom);
         in_y = InputWidth'($urandom);
       end else begin
+        n++;
         op = random_operation(operations);
         operations++;
         in_valid = 1'b1;
@@ -265,7 +291,7 @@ module tb_idu_cordic;
     rst = 1'b0;
 
     // Back-to-back operations
-    $display("cordic: %0d back-to-back operations", total_operations / 2);
+    $display("cordic: %0d operations at the ring's full rate", total_operations / 2);
     drive(total_operations / 2, 0);
     repeat (24) @(negedge clk);
 
@@ -276,10 +302,12 @@ module tb_idu_cordic;
     pending.delete();
     @(negedge clk);
     rst = 1'b0;
+    if (in_ready !== 1'b1) fail("operation refused in the first cycle after reset");
     drive(total_operations / 2, 30);
     repeat (24) @(negedge clk);
 
     if (pending.size() != 0) fail($sformatf("%0d operations never returned", pending.size()));
+    $display("cordic: %0d cycles refused while an operation came back", busy_cycles);
     $display("cordic: %0d results checked, worst angle %f LSB, magnitude %f, ratio %f LSB", checked,
              worst_angle, worst_magnitude, worst_ratio);
     if (errors == 0) begin

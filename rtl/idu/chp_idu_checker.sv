@@ -32,6 +32,7 @@ module chp_idu_checker
     input logic           cfg_ready,
     input logic           step_shared,
     input logic           multiply_shared,
+    input logic           cordic_refused,
     input logic           search_start,
     input logic           search_running
 );
@@ -100,6 +101,11 @@ module chp_idu_checker
   assert property (@(posedge clk) disable iff (rst) !multiply_shared)
   else $error("%m: C/N0 square and discriminator job on the shared multiplier");
 
+  // Check that no CORDIC operation meets one that returns to the first stage
+  a_cordic_ring :
+  assert property (@(posedge clk) disable iff (rst) !cordic_refused)
+  else $error("%m: CORDIC operation issued while the ring takes one back");
+
   // Check that a search ends before the next one starts, so that a read never meets an older write
   a_search_apart :
   assert property (@(posedge clk) disable iff (rst) search_start |-> !search_running)
@@ -141,6 +147,7 @@ bind chp_idu chp_idu_checker idu_checker (
     .cfg_ready(cfg.ready),
     .step_shared((discriminate.at_cycle[0] & discriminate.at_cycle[1]) != '0),
     .multiply_shared(square_turn && job_multiply_busy),
+    .cordic_refused(discriminate.normal_valid && !discriminate.cordic_ready),
     .search_start(nh20_search.start),
     .search_running(nh20_search.running)
 );

@@ -1,4 +1,4 @@
-// Pipelined vectoring CORDIC
+// Vectoring CORDIC on a ring of stages
 
 module chp_idu_cordic #(
     parameter int unsigned InputWidth = 24,
@@ -7,11 +7,12 @@ module chp_idu_cordic #(
     input logic clk,
     input logic rst,
 
-    input logic                         in_valid,
-    input logic                         in_linear,
-    input logic signed [InputWidth-1:0] in_x,
-    input logic signed [InputWidth-1:0] in_y,
-    input logic        [  TagWidth-1:0] in_tag,
+    input  logic                         in_valid,
+    output logic                         in_ready,
+    input  logic                         in_linear,
+    input  logic signed [InputWidth-1:0] in_x,
+    input  logic signed [InputWidth-1:0] in_y,
+    input  logic        [  TagWidth-1:0] in_tag,
 
     output logic                         out_valid,
     output logic        [  TagWidth-1:0] out_tag,
@@ -21,6 +22,9 @@ module chp_idu_cordic #(
 );
 
   localparam int unsigned Iterations = 16;
+  localparam int unsigned Stages = 8;
+  localparam int unsigned Passes = Iterations / Stages;
+  localparam int unsigned PassWidth = $clog2(Passes);
   localparam int unsigned GuardBits = 2;
   localparam int unsigned PathWidth = InputWidth + GuardBits;
   localparam int unsigned AngleWidth = 18;
@@ -28,6 +32,18 @@ module chp_idu_cordic #(
 
   typedef logic signed [PathWidth-1:0] path_t;
   typedef logic [AngleWidth-1:0] angle_t;
+  typedef logic [PassWidth-1:0] pass_t;
+
+  typedef struct packed {
+    pass_t pass;
+    logic linear;
+    logic [TagWidth-1:0] tag;
+    path_t x;
+    path_t y;
+    angle_t z;
+  } step_t;
+
+  localparam pass_t LastPass = pass_t'(Passes - 1);
 
   // Angles of atan(2^-i) in 2^-18 cycle
   localparam angle_t AtanTable[Iterations] = '{
@@ -50,12 +66,29 @@ module chp_idu_cordic #(
   };
   localparam angle_t HalfCycle = angle_t'(1) << (AngleWidth - 1);
 
-  logic                  valid_q [Iterations+1];
-  logic                  linear_q[Iterations+1];
-  logic   [TagWidth-1:0] tag_q   [Iterations+1];
-  path_t                 x_q     [Iterations+1];
-  path_t                 y_q     [Iterations+1];
-  angle_t                z_q     [Iterations+1];
+  // Register 0 holds a new operation, register i the input of stage i, register Stages the output
+  logic valid_q[Stages+1];
+  step_t step_q[Stages+1];
+  logic take_back;
+  logic stage_valid[Stages];
+  step_t stage_in[Stages];
+
+  // Stage 0 takes an operation back from the end of the ring until its last pass. A new operation
+  // must not land in register 0 in that cycle, so in_ready is low in the cycle before.
+  assign take_back = valid_q[Stages] && step_q[Stages].pass != LastPass;
+  assign in_ready  = !(valid_q[Stages-1] && step_q[Stages-1].pass != LastPass);
+
+  always_comb begin
+    for (int i = 0; i < Stages; i++) begin
+      stage_valid[i] = valid_q[i];
+      stage_in[i] = step_q[i];
+    end
+    if (take_back) begin
+      stage_valid[0] = 1'b1;
+      stage_in[0] = step_q[Stages];
+      stage_in[0].pass = step_q[Stages].pass + 1'b1;
+    end
+  end
 
   // Fold the left half plane and add guard bits
   always_ff @(posedge clk) begin
@@ -71,66 +104,77 @@ module chp_idu_cordic #(
     path_t y_wide;
     x_wide = path_t'(in_x) <<< GuardBits;
     y_wide = path_t'(in_y) <<< GuardBits;
-    linear_q[0] <= in_linear;
-    tag_q[0] <= in_tag;
+    step_q[0].pass <= '0;
+    step_q[0].linear <= in_linear;
+    step_q[0].tag <= in_tag;
     if (!in_linear && in_x < 0) begin
-      x_q[0] <= -x_wide;
-      y_q[0] <= -y_wide;
-      z_q[0] <= HalfCycle;
+      step_q[0].x <= -x_wide;
+      step_q[0].y <= -y_wide;
+      step_q[0].z <= HalfCycle;
     end else begin
-      x_q[0] <= x_wide;
-      y_q[0] <= y_wide;
-      z_q[0] <= '0;
+      step_q[0].x <= x_wide;
+      step_q[0].y <= y_wide;
+      step_q[0].z <= '0;
     end
   end
 
-  // Run one iteration per stage
-  for (genvar i = 0; i < Iterations; i++) begin : gen_stage
-    localparam angle_t LinearStep = angle_t'(1) << (Iterations - 1 - i);
-
+  // Run iteration pass * Stages + i in stage i
+  for (genvar i = 0; i < Stages; i++) begin : gen_stage
     always_ff @(posedge clk) begin
       if (rst) begin
         valid_q[i+1] <= 1'b0;
       end else begin
-        valid_q[i+1] <= valid_q[i];
+        valid_q[i+1] <= stage_valid[i];
       end
     end
 
     // Linear vectoring never moves x, so x is its own divisor and both modes share the y update
     always_ff @(posedge clk) begin
-      path_t x_shifted;
-      path_t y_shifted;
-      logic  down;
-      x_shifted = x_q[i] >>> i;
-      y_shifted = y_q[i] >>> i;
-      down = !y_q[i][PathWidth-1];
-      linear_q[i+1] <= linear_q[i];
-      tag_q[i+1] <= tag_q[i];
-      if (linear_q[i]) begin
-        x_q[i+1] <= x_q[i];
-      end else begin
-        x_q[i+1] <= down ? x_q[i] + y_shifted : x_q[i] - y_shifted;
+      step_t  current;
+      path_t  x_shifted;
+      path_t  y_shifted;
+      angle_t angle_step;
+      logic   down;
+      current = stage_in[i];
+      x_shifted = current.x >>> i;
+      y_shifted = current.y >>> i;
+      angle_step = current.linear ? angle_t'(1) << (Iterations - 1 - i) : AtanTable[i];
+      for (int unsigned pass = 1; pass < Passes; pass++) begin
+        if (current.pass == pass_t'(pass)) begin
+          x_shifted = current.x >>> (pass * Stages + i);
+          y_shifted = current.y >>> (pass * Stages + i);
+          angle_step = current.linear ? angle_t'(1) << (Iterations - 1 - pass * Stages - i)
+                                      : AtanTable[pass*Stages+i];
+        end
       end
-      y_q[i+1] <= down ? y_q[i] - x_shifted : y_q[i] + x_shifted;
-      z_q[i+1] <= down ? z_q[i] + (linear_q[i] ? LinearStep : AtanTable[i])
-                       : z_q[i] - (linear_q[i] ? LinearStep : AtanTable[i]);
+      down = !current.y[PathWidth-1];
+      step_q[i+1].pass <= current.pass;
+      step_q[i+1].linear <= current.linear;
+      step_q[i+1].tag <= current.tag;
+      if (current.linear) begin
+        step_q[i+1].x <= current.x;
+      end else begin
+        step_q[i+1].x <= down ? current.x + y_shifted : current.x - y_shifted;
+      end
+      step_q[i+1].y <= down ? current.y - x_shifted : current.y + x_shifted;
+      step_q[i+1].z <= down ? current.z + angle_step : current.z - angle_step;
     end
   end
 
-  // Round the angle and drop the guard bits
+  // Round the angle and drop the guard bits after the last pass
   always_ff @(posedge clk) begin
     if (rst) begin
       out_valid <= 1'b0;
     end else begin
-      out_valid <= valid_q[Iterations];
+      out_valid <= valid_q[Stages] && step_q[Stages].pass == LastPass;
     end
   end
 
   always_ff @(posedge clk) begin
-    out_tag <= tag_q[Iterations];
-    out_angle <= 16'((z_q[Iterations] + (angle_t'(1) << (AngleFraction - 1))) >> AngleFraction);
-    out_magnitude <= InputWidth'(x_q[Iterations] >>> GuardBits);
-    out_ratio <= z_q[Iterations];
+    out_tag <= step_q[Stages].tag;
+    out_angle <= 16'((step_q[Stages].z + (angle_t'(1) << (AngleFraction - 1))) >> AngleFraction);
+    out_magnitude <= InputWidth'(step_q[Stages].x >>> GuardBits);
+    out_ratio <= step_q[Stages].z;
   end
 
 endmodule

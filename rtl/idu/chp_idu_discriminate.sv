@@ -67,7 +67,6 @@ module chp_idu_discriminate
   logic [TimerWidth-1:0] timer[2];
   angle_t theta_q[2];
   normal_t magnitude_early_q[2];
-  normal_t magnitude_late_q[2];
   ratio_t np_q[2];
   ratio_t phase_ratio_q[2];
   ratio_t dot_ratio_q[2];
@@ -202,6 +201,7 @@ module chp_idu_discriminate
   normal_t normal_y;
   logic [TagWidth-1:0] normal_tag;
 
+  logic cordic_ready;
   logic result_valid;
   tag_t result_tag;
   logic [TagWidth-1:0] result_tag_bits;
@@ -319,6 +319,7 @@ module chp_idu_discriminate
       .clk(clk),
       .rst(rst),
       .in_valid(normal_valid),
+      .in_ready(cordic_ready),
       .in_linear(normal_linear),
       .in_x(normal_x),
       .in_y(normal_y),
@@ -349,7 +350,6 @@ module chp_idu_discriminate
       if (start && next_slot == 1'(s)) begin
         theta_q[s] <= '0;
         magnitude_early_q[s] <= '0;
-        magnitude_late_q[s] <= '0;
         np_q[s] <= '0;
         phase_ratio_q[s] <= '0;
         dot_ratio_q[s] <= '0;
@@ -366,7 +366,6 @@ module chp_idu_discriminate
         case (result_tag.operation)
           OpPrompt: theta_q[s] <= result_angle;
           OpEarly: magnitude_early_q[s] <= result_magnitude;
-          OpLate: magnitude_late_q[s] <= result_magnitude;
           OpNp: np_q[s] <= result_ratio;
           OpPhase: phase_ratio_q[s] <= result_ratio;
           OpDot: dot_ratio_q[s] <= result_ratio;
@@ -386,7 +385,7 @@ module chp_idu_discriminate
       .envelope_slot(step_slot[AtDllOperands]),
       .job(job_q),
       .magnitude_early(magnitude_early_q),
-      .magnitude_late(magnitude_late_q),
+      .magnitude_late(result_magnitude),
       .multiply_product(multiply_result),
       .early_q(early_q),
       .prompt_q(prompt_q),

@@ -14,7 +14,7 @@ module chp_idu_operands
 
     input job_t                                  job             [2],
     input normal_t                               magnitude_early [2],
-    input normal_t                               magnitude_late  [2],
+    input normal_t                               magnitude_late,
     input logic signed [2*PowerOperandWidth-1:0] multiply_product,
 
     output normal_sum_t early_q,
@@ -110,12 +110,13 @@ module chp_idu_operands
       power_difference_q <= OperandWidth'(ii_q) - OperandWidth'(qq_q);
     end
 
-    // Early and late envelopes of the DLL
+    // Early and late envelopes of the DLL. The late magnitude is taken from the CORDIC output in the
+    // cycle of its result, because a register there would put the DLL issue at cycle 27, where it
+    // meets on the CORDIC ring the prompt of a job that starts 32 cycles later.
     if (envelope_step) begin
-      envelope_sum_q <= OperandWidth'(magnitude_early[envelope_slot])
-          + OperandWidth'(magnitude_late[envelope_slot]);
+      envelope_sum_q <= OperandWidth'(magnitude_early[envelope_slot]) + OperandWidth'(magnitude_late);
       envelope_difference_q <= OperandWidth'(magnitude_early[envelope_slot])
-          - OperandWidth'(magnitude_late[envelope_slot]);
+          - OperandWidth'(magnitude_late);
     end
   end
 

@@ -182,7 +182,8 @@ package chp_idu_pkg;
 
   // Schedule of a discriminator job, in cycles after its start. Jobs start at least 32 cycles apart
   // and every shared resource is used at offsets less than 32 cycles apart, so two jobs never meet on
-  // one.
+  // one. A CORDIC operation enters the ring again 8 cycles after its issue, so no two issues are 8
+  // cycles apart, and all seven lie within 24 cycles, which keeps those of two jobs over 8 apart.
   localparam int unsigned AtNormalizeShift = 1;
   localparam int unsigned AtNormalizeApply = 2;
   localparam int unsigned AtNbpRe = 0;
@@ -195,10 +196,10 @@ package chp_idu_pkg;
   localparam int unsigned AtPowerOperands = 8;
   localparam int unsigned AtIssuePhase = 9;
   localparam int unsigned AtIssueDot = 10;
-  localparam int unsigned AtDllOperands = 26;
-  localparam int unsigned AtIssueDll = 27;
   localparam int unsigned MultiplyLatency = 2;
   localparam int unsigned OperationLatency = 20;
+  localparam int unsigned AtDllOperands = AtIssueLate + OperationLatency;
+  localparam int unsigned AtIssueDll = AtDllOperands + 1;
   localparam int unsigned AtFrequency = AtIssueEarly + OperationLatency;
   localparam int unsigned AtPair = AtIssueLate + OperationLatency;
   localparam int unsigned AtFrequencyFilter = AtPair;
@@ -394,8 +395,8 @@ package chp_idu_pkg;
   // Shorten a lock smoothing shift by the position of the leading one of the interval length, so
   // that the detector's time constant stays near 2^shift ms at every length. Stop at the smallest
   // shift, so that a detector still smooths a few intervals and one interval never sets a flag.
-  function automatic logic [LockShiftWidth-1:0] interval_shift(logic [LockShiftWidth-1:0] shift,
-                                                               logic [IntervalMsWidth-1:0] length_ms);
+  function automatic logic [LockShiftWidth-1:0] interval_shift(
+      logic [LockShiftWidth-1:0] shift, logic [IntervalMsWidth-1:0] length_ms);
     logic [LockShiftWidth-1:0] length_class;
     logic [LockShiftWidth-1:0] smallest;
     length_class = '0;
