@@ -1019,9 +1019,11 @@ and adds the wiped dump into the channel's sums in cycles 5 to 8. Each component
 prompt and late sums has one adder, which forms the segment sum in cycle 5, adds the decided segment
 to the interval sum in cycle 6 and the pilot dump in cycle 7. A seventh adder forms the symbol sum
 in cycle 5, where the soft symbol reads it in cycle 6, and the two block sums in cycles 6 and 7. The
-block power takes one square in cycle 7 and the other in cycle 8. Every sum is final in cycle 9,
-when the state is written back. The discriminator job of the dump starts in window cycle 9 and lasts
-48 cycles, so two jobs overlap at most. Each step of a job (normalization, product sums, filters,
+block power takes one square in cycle 7 and the other in cycle 8. The state therefore holds partial
+interval and block sums in cycle 7 and a partial block power in cycle 8. Every sum is final in
+cycle 9, when the state is written back and handed to the job, and nothing else reads the sums of
+the state. The discriminator job of the dump starts in window cycle 9 and lasts 48 cycles,
+so two jobs overlap at most. Each step of a job (normalization, product sums, filters,
 logarithms and the C/N0 level) has one datapath that serves whichever job has reached that step,
 because two jobs started at least 32 cycles apart never reach the same step together.
 
@@ -1092,8 +1094,9 @@ Linear vectoring never changes ``x``, so ``x`` serves as the divisor and the two
 and the first stage also selects between a new operation and one that returns. The first stage
 therefore has two multiplexers ahead of its 26-bit adders and the others one, where the unrolled
 pipeline had none. The unit checker asserts that two jobs never meet on a step,
-that a job never uses the shared multiplier in the cycles of the C/N0 squares, and that no CORDIC
-operation is issued in a cycle in which one returns.
+that a job never uses the shared multiplier in the cycles of the C/N0 squares, that no CORDIC
+operation is issued in a cycle in which one returns, and that the job hand-off and the state write
+never take an interval sum, block sum or block power that holds only part of its dump.
 
 .. list-table:: Full-size synthesis of the unit (``make synth_unit UNIT=chp_idu``, single build)
    :header-rows: 1

@@ -33,6 +33,10 @@ module chp_idu_checker
     input logic           step_shared,
     input logic           multiply_shared,
     input logic           cordic_refused,
+    input logic           sums_symbol,
+    input logic           sums_square_done,
+    input logic           sums_power,
+    input logic           sums_read,
     input logic           search_start,
     input logic           search_running
 );
@@ -106,6 +110,40 @@ module chp_idu_checker
   assert property (@(posedge clk) disable iff (rst) !cordic_refused)
   else $error("%m: CORDIC operation issued while the ring takes one back");
 
+  // Track the sums that the shared adders have only half written. The interval sums and the block
+  // sum are partial from the symbol step to the pilot step, and the block power from its first
+  // square to its second.
+  logic interval_partial;
+  logic block_partial;
+  logic power_partial;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      interval_partial <= 1'b0;
+      block_partial <= 1'b0;
+      power_partial <= 1'b0;
+    end else begin
+      if (sums_symbol) begin
+        interval_partial <= 1'b1;
+        block_partial <= 1'b1;
+      end
+      if (sums_square_done) begin
+        interval_partial <= 1'b0;
+        block_partial <= 1'b0;
+        power_partial <= 1'b1;
+      end
+      if (sums_power) begin
+        power_partial <= 1'b0;
+      end
+    end
+  end
+
+  // Check that the job hand-off and the state write never take a partial sum
+  a_sums_complete :
+  assert property (@(posedge clk) disable iff (rst)
+      sums_read |-> !interval_partial && !block_partial && !power_partial)
+  else $error("%m: integration state read while it holds a partial sum");
+
   // Check that a search ends before the next one starts, so that a read never meets an older write
   a_search_apart :
   assert property (@(posedge clk) disable iff (rst) search_start |-> !search_running)
@@ -148,6 +186,10 @@ bind chp_idu chp_idu_checker idu_checker (
     .step_shared((discriminate.at_cycle[0] & discriminate.at_cycle[1]) != '0),
     .multiply_shared(square_turn && job_multiply_busy),
     .cordic_refused(discriminate.normal_valid && !discriminate.cordic_ready),
+    .sums_symbol(sums.symbol),
+    .sums_square_done(sums.square_done),
+    .sums_power(sums.power),
+    .sums_read(discriminate.start || state_ram.write),
     .search_start(nh20_search.start),
     .search_running(nh20_search.running)
 );
