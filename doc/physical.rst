@@ -1125,6 +1125,13 @@ whole target, measured with ``time``.
      - 23
      - 7 min 22 s (synthesis step)
      - 391 (synthesis step)
+   * - ``chp_idu`` with the CORDIC on eight stages
+     - 90,868
+     - 40,000
+     - 12,555
+     - 23
+     - 46 min 0 s
+     - 385
    * - ``chp_acq``
      - 173,175
      - 60,000
@@ -1134,8 +1141,11 @@ whole target, measured with ``time``.
      - 439
 
 The second IDU run came after the integration sums began to share their adders, which took their
-cells from 16,544 to 8,419 (:doc:`tracking`, Shared datapath). The IDU table gives every line of the
-report's split by module from that run.
+cells from 16,544 to 8,419 (:doc:`tracking`, Shared datapath). The third came after the CORDIC
+began to pass every operation twice through eight stages, which took its cells from 14,301 to 8,867
+and its flops from 1,264 to 734. That run shared four cores with other builds at a load average of
+17 to 23, which accounts for its wall time, and its CPU seconds are those of the whole target. The
+IDU table gives every line of the report's split by module from the third run.
 Cells are the standard cells of the instance and those below it, and own cells leave out the
 instances listed below it.
 
@@ -1144,39 +1154,39 @@ instances listed below it.
    ======================================  ========================  ==========  ==========  ========  =======
    Instance                                Module                    Cells       Own cells   Flops     Macros
    ======================================  ========================  ==========  ==========  ========  =======
-   Whole unit                              ``chp_idu``               98,201      5,661       13,133    23
-   ``discriminate``                        ``chp_idu_discriminate``  43,179      9,548       4,418     3
-   ``discriminate/cordic``                 ``chp_idu_cordic``        14,301      14,301      1,264     0
-   ``discriminate/lock``                   ``chp_idu_lock``          9,034       6,154       274       0
+   Whole unit                              ``chp_idu``               90,868      5,596       12,555    23
+   ``discriminate``                        ``chp_idu_discriminate``  36,709      9,328       3,840     3
+   ``discriminate/cordic``                 ``chp_idu_cordic``        8,867       8,867       734       0
+   ``discriminate/lock``                   ``chp_idu_lock``          8,522       5,642       274       0
    ``discriminate/lock/scale_multiply``    ``chp_idu_multiply``      2,880       2,880       87        0
-   ``discriminate/operands``               ``chp_idu_operands``      8,195       8,195       638       0
-   ``discriminate/normalize``              ``chp_idu_normalize``     2,094       2,094       211       0
+   ``discriminate/operands``               ``chp_idu_operands``      8,141       8,141       638       0
+   ``discriminate/normalize``              ``chp_idu_normalize``     1,844       1,844       211       0
    ``discriminate/track_ram``              ``chp_ram_2p``            7           7           0         3
-   ``sums``                                ``chp_idu_sums``          8,419       8,419       645       0
+   ``sums``                                ``chp_idu_sums``          8,081       8,081       645       0
    ``shared_multiply``                     ``chp_idu_multiply``      7,643       7,643       146       0
-   ``outputs``                             ``chp_idu_outputs``       7,435       179         2,968     0
+   ``outputs``                             ``chp_idu_outputs``       7,437       179         2,968     0
    ``outputs/packet_queue``                ``chp_idu_queue``         5,083       5,083       2,099     0
-   ``outputs/symbol_queue``                ``chp_idu_queue``         1,373       1,373       524       0
-   ``outputs/event_queue``                 ``chp_idu_queue``         800         800         294       0
-   ``nh20_search``                         ``chp_idu_nh20``          6,540       4,099       423       5
+   ``outputs/symbol_queue``                ``chp_idu_queue``         1,351       1,351       524       0
+   ``outputs/event_queue``                 ``chp_idu_queue``         824         824         294       0
+   ``nh20_search``                         ``chp_idu_nh20``          6,201       3,760       423       5
    ``nh20_search/bar_multiply``            ``chp_idu_multiply``      2,430       2,430       97        0
    ``nh20_search/sums``                    ``chp_ram_2p``            11          11          0         5
-   ``registers``                           ``chp_idu_registers``     6,401       6,401       1,147     0
-   ``wipe_off``                            ``chp_idu_wipe``          5,700       5,700       407       0
-   ``abort_drain``                         ``chp_idu_abort``         2,990       2,990       549       0
-   ``config_slots``                        ``chp_idu_config``        2,038       2,029       360       4
+   ``registers``                           ``chp_idu_registers``     6,362       6,362       1,147     0
+   ``wipe_off``                            ``chp_idu_wipe``          5,651       5,651       407       0
+   ``abort_drain``                         ``chp_idu_abort``         2,975       2,975       549       0
+   ``config_slots``                        ``chp_idu_config``        2,037       2,028       360       4
    ``config_slots/slots``                  ``chp_ram_2p``            9           9           0         4
    ``records``                             ``chp_idu_records``       1,158       1,158       529       0
-   ``grid_decide``                         ``chp_idu_grid``          1,003       1,003       62        0
+   ``grid_decide``                         ``chp_idu_grid``          984         984         62        0
    ``state_ram``                           ``chp_ram_1p``            34          34          0         11
    ======================================  ========================  ==========  ==========  ========  =======
 
-The IDU is 2.5 times its budget. Its shared datapath (``discriminate``, ``sums``,
-``shared_multiply`` and ``wipe_off``) takes 64,941 of the 98,201 cells. The CORDIC is the largest
-single module, because its 16 iterations are unrolled into a pipeline of 1,264 flops. Its cells
-went from 13,865 to 14,301 between the two runs with its RTL unchanged. ``sums`` steps eight
-adders over window cycles 5 to 8. In ``outputs``, the packet queue keeps its four packets in
-2,099 flops. The full-size run of ``make synth`` above gave 103,067 cells on an earlier tree.
+The IDU is 2.3 times its budget. Its shared datapath (``discriminate``, ``sums``,
+``shared_multiply`` and ``wipe_off``) takes 58,084 of the 90,868 cells. The CORDIC runs its 16
+iterations in eight stages of 734 flops and is now about the size of ``operands`` or ``sums``.
+``sums`` steps eight adders over window cycles 5 to 8. In ``outputs``, the packet queue keeps its
+four packets in 2,099 flops. The full-size run of ``make synth`` above gave 103,067 cells on an
+earlier tree.
 
 The acquisition engine's table groups the instances of one module at one place in the hierarchy,
 and gives the instance count. A row whose instance path extends that of an earlier row is part

@@ -1105,13 +1105,14 @@ never take an interval sum, block sum or block power that holds only part of its
      - Flops
      - Macros
      - Budget (cells)
-   * - 98,201
-     - 13,133
+   * - 90,868
+     - 12,555
      - 23
      - 40,000
 
-The unit is over its budget. The CORDIC still has one iteration per pipeline stage and could be
-stepped over the 32 cycles of a window in a further rebuild.
+The unit is over its budget. Its shared datapath (the discriminator block, the sums, the shared
+multiplier and the wipe-off) takes 58,084 of the cells, of which the CORDIC has 8,867
+(:doc:`physical` gives the split by module).
 
 Structure
 ---------
