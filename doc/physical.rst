@@ -1188,6 +1188,13 @@ iterations in eight stages of 734 flops and is now about the size of ``operands`
 four packets in 2,099 flops. The full-size run of ``make synth`` above gave 103,067 cells on an
 earlier tree.
 
+Setup of the third run's netlist was read at the slow corner with ``repair_design`` and
+``report_checks`` without wires, outside the make targets. The longest path of the CORDIC runs
+from the pass bit of stage 2 through the buffers of its fan-out, a shift multiplexer and a 26-bit
+adder into stage 3. It takes 5.60 ns and leaves 6.22 ns of slack. The only failing path of the unit
+(-1.24 ns) runs from the dump port's payload to ``cfg.ready``, where both port delays of
+``syn/constraint.sdc`` apply.
+
 The acquisition engine's table groups the instances of one module at one place in the hierarchy,
 and gives the instance count. A row whose instance path extends that of an earlier row is part
 of that row. The twiddle rotations sit after the odd FFT stages 1 to 13, and all but the
