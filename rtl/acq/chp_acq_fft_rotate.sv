@@ -23,7 +23,8 @@ module chp_acq_fft_rotate
     output logic                     out_flag
 );
 
-  localparam int unsigned PayloadWidth = 2 * SampleWidth + 1 + Log2Points + 1;
+  localparam int unsigned LaterStages = Log2Block - 2;
+  localparam int unsigned PayloadWidth = 2 * SampleWidth + 1 + LaterStages + 1;
   localparam int unsigned MultiplyLatency = 2;
   localparam int unsigned ProductWidth = SampleWidth + TwiddleWidth + 1;
   localparam int unsigned SumWidth = ProductWidth + 1;
@@ -32,9 +33,16 @@ module chp_acq_fft_rotate
     sample_t re;
     sample_t im;
     logic inverse;
-    logic [Log2Points-1:0] scale;
+    logic [LaterStages-1:0] scale;
     logic flag;
   } payload_t;
+
+  // Carry only the schedule bits of the stages after this one
+  logic [LaterStages-1:0] later_scale;
+  logic unused_scale;
+
+  assign later_scale  = in_scale[Log2Points-1-:LaterStages];
+  assign unused_scale = ^in_scale[Log2Points-LaterStages-1:0];
 
   logic [1:0] quarter;
   logic [1:0] step;
@@ -57,7 +65,7 @@ module chp_acq_fft_rotate
   end
 
   always_ff @(posedge clk) begin
-    exponent_payload <= '{in_re, in_im, in_inverse, in_scale, in_flag};
+    exponent_payload <= '{in_re, in_im, in_inverse, later_scale, in_flag};
     unique case (step)
       2'd0: exponent <= '0;
       2'd1: exponent <= Log2Block'(offset);
@@ -325,7 +333,7 @@ module chp_acq_fft_rotate
 
   always_ff @(posedge clk) begin
     out_inverse <= last_payload.inverse;
-    out_scale   <= last_payload.scale;
+    out_scale   <= {last_payload.scale, (Log2Points - LaterStages)'(0)};
     if (last_trivial) begin
       out_re   <= last_payload.re;
       out_im   <= last_payload.im;

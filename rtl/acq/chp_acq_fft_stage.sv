@@ -30,6 +30,10 @@ module chp_acq_fft_stage
   localparam int unsigned EntryWidth = 2 * SampleWidth;
   localparam int unsigned MacroDelay = 32;
 
+  // Clear the schedule bits of this stage and the ones before it, so that no register downstream
+  // keeps them. The flow keeps every module boundary, so this is not left to the optimizer.
+  localparam logic [Log2Points-1:0] LaterMask = ~Log2Points'(2 ** (Stage + 1) - 1);
+
   logic [CountWidth-1:0] count;
   logic second_half;
   logic turn;
@@ -91,7 +95,7 @@ module chp_acq_fft_stage
     end
     if (in_valid && second_half) begin
       held_inverse <= in_inverse;
-      held_scale <= in_scale;
+      held_scale <= in_scale & LaterMask;
       held_flag <= (block_position == (Log2Delay + 1)'(Delay) ? 1'b0 : held_flag)
           | difference_re.saturated | difference_im.saturated;
     end
@@ -114,7 +118,7 @@ module chp_acq_fft_stage
       out_re <= sum_re.value;
       out_im <= sum_im.value;
       out_inverse <= in_inverse;
-      out_scale <= in_scale;
+      out_scale <= in_scale & LaterMask;
       out_flag <= in_flag | first_flag | sum_re.saturated | sum_im.saturated;
     end else begin
       out_re <= delayed_re;
