@@ -58,11 +58,16 @@ formal:
 	  echo "formal: $$task $$(cat build/formal/$$task/status)"; \
 	done
 
-# Standard cells of the FFT alone at full size, outside CI
+# Standard cells of the FFT alone at full size and flattened, outside CI. FFT_AREA_MAP=flow maps
+# with the flow's adders and ABC script instead of Yosys's defaults.
+FFT_AREA_MAP ?= generic
+
 fft_area:
 	@mkdir -p build/fft_area
-	nice -n 10 yosys -q -l build/fft_area/yosys.log -c scripts/fft_area.tcl
-	@grep -E "^ +[0-9]+ .*cells$$" build/fft_area/cells.txt | head -1
+	FFT_AREA_MAP=$(FFT_AREA_MAP) nice -n 10 yosys -q -l build/fft_area/yosys_$(FFT_AREA_MAP).log \
+	  -c scripts/fft_area.tcl
+	@grep -E "^ +[0-9]+ .*cells$$" build/fft_area/cells_$(FFT_AREA_MAP).txt | head -1
+
 # Full search of one PRN on the acquisition testbench, outside CI: engine cycles against 493 and 600 ms
 ACQ_SEARCH_DIR = build/acq_search
 
