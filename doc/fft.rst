@@ -261,22 +261,43 @@ Area
      - Target
      - Measured
      - Make target
-   * - Cells of ``chp_acq_fft`` at 32,768 points, SRAM macros as black boxes
+   * - Standard cells of ``chp_acq_fft`` at 32,768 points in the flow's synthesis, SRAM macros
+       excluded
      - 25,000 (the FFT's share of the 60,000 cells of ``chp_acq``)
-     - 62,831, of which 15 SRAM macros, 9,147 flops and 2,150 two-input multiplexers
+     - 118,342, of which 9,451 flops, and 15 SRAM macros
+     - ``make synth_unit UNIT=chp_acq``
+   * - The same flattened, with the flow's adders and ABC script, SRAM macros counted as cells
+     - none of its own
+     - 181,430, of which 93,087 ``sg13g2_buf_1``, 9,306 flops and 15 SRAM macros
+     - ``make fft_area FFT_AREA_MAP=flow``
+   * - The same flattened, with Yosys's default mapping, SRAM macros counted as cells
+     - none of its own
+     - 62,893, of which 9,147 flops and 15 SRAM macros
      - ``make fft_area``
 
-``make fft_area`` synthesizes the unit alone with Yosys (``synth``, then the IHP SG13G2 cells
-through ``dfflibmap`` and ``abc``), with the SRAM macros as black boxes. It is not the flow's
-synthesis, and the unit has not been timed.
+The first figure counts against the budget, because the budgets are those of the flow's
+synthesis. ``make fft_area`` reads only the FFT's own files and takes a few minutes, so it is the
+quicker way to compare two versions of the RTL, but its figure is about half the flow's and cannot
+be set against the budget. ``FFT_AREA_MAP=flow`` maps the flattened FFT with the flow's adders and
+ABC script. It takes over an hour and buffers the flat netlist far more than the flow does, so it
+only serves to separate the effect of the mapping from that of the module boundaries.
+:doc:`physical` (The FFT in the flow and in make fft_area) sets out where the three runs differ.
+None of them was timed.
 
-The FFT misses its share of the budget by a factor of 2.5 and alone exceeds the budget of
+The flow keeps every module boundary, so a register bit that no later module reads is not removed.
+Each stage therefore clears the scaling bits of itself and the stages before it, and each twiddle
+rotation carries only the bits of the stages after it.
+
+The FFT misses its share of the budget by a factor of 4.7 and alone exceeds the budget of
 ``chp_acq``. With its delay lines of 32 to 128 samples in flops and its multipliers built from two
-half-width products, the same target gave 85,949 cells. What remains is mostly arithmetic. The six
-general twiddle multiplications need 18 multipliers of 16 × 17 bits, the factored twiddle
-generators of the two largest blocks add eight smaller ones, and each of the 15 stages forms four
-17-bit sums, rounds them and saturates them. Meeting 25,000 cells needs narrower twiddles or
-data, which changes the results.
+half-width products, ``make fft_area`` gave 85,949 cells on an earlier tree. What remains is mostly
+arithmetic. The six general twiddle multiplications need 18 multipliers of 16 × 17 bits, the
+factored twiddle generators of the two largest blocks add eight smaller ones, and each of the 15
+stages forms four 17-bit sums, rounds them and saturates them. The pipeline takes one sample per
+cycle, so none of this arithmetic can be shared over cycles. Meeting 25,000 cells needs narrower
+twiddles or data, which changes the results. A radix-2³ pipeline would need four general twiddle
+multiplications instead of six, with constant multiplications by ``W_8`` in place of the other two.
+That also moves the rounding, and it would not close the gap on its own.
 
 Tests
 -----

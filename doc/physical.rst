@@ -1098,8 +1098,10 @@ The IDU and the acquisition engine by module
 
 ``make synth_unit UNIT=chp_idu SYN_CORES=2`` and ``make synth_unit UNIT=chp_acq SYN_CORES=2``
 were run one after the other on the RTL of commit ab32423, beside a layout run, a netlist build
-and test runs, at a load average of 8 to 16 on eight cores. The times are those of the
-whole target, measured with ``time``.
+and test runs, at a load average of 8 to 16 on eight cores. The acquisition engine was run again
+after the FFT stopped carrying the scaling bits of earlier stages, beside other synthesis and test
+runs at a load average of 25 to 38. The times are those of the whole target, measured with
+``time``.
 
 .. list-table:: IDU and acquisition engine alone (``make synth_unit``)
    :header-rows: 1
@@ -1132,6 +1134,13 @@ whole target, measured with ``time``.
      - 50
      - 9 min 20 s
      - 439
+   * - ``chp_acq`` without the earlier stages' scaling bits
+     - 174,129
+     - 60,000
+     - 15,366
+     - 50
+     - 63 min 50 s
+     - 438
 
 The second IDU run came after the integration sums began to share their adders, which took their
 cells from 16,544 to 8,419 (:doc:`tracking`, Shared datapath). The IDU table gives every line of the
@@ -1189,34 +1198,119 @@ stages 1 and 3 build their factors with four multipliers each.
    ===========================================================================  ========================  ======  =======  ======  ======
    Instances                                                                    Module                    Count   Cells    Flops   Macros
    ===========================================================================  ========================  ======  =======  ======  ======
-   Whole unit                                                                   ``chp_acq``               1       173,175  15,952  50
-   ``fft``                                                                      ``chp_acq_fft``           1       117,428  10,037  15
-   ``fft/g_stage[*].g_twiddle.rotate``                                          ``chp_acq_fft_rotate``    7       86,053   6,316   0
-   ``fft/g_stage[*].g_twiddle.rotate/g_general.multiply_*``                     ``chp_acq_fft_multiply``  18      45,846   1,584   0
-   ``fft/g_stage[*].g_twiddle.rotate/g_general.twiddle``                        ``chp_acq_fft_twiddle``   6       25,429   2,193   0
-   ``fft/g_stage[*].g_twiddle.rotate/g_general.twiddle/g_factored.multiply_*``  ``chp_acq_fft_multiply``  8       14,138   626     0
-   ``fft/g_stage[*].stage``                                                     ``chp_acq_fft_stage``     15      30,844   3,573   15
-   ``sink``                                                                     ``chp_acq_sink``          1       18,258   1,349   20
-   ``sink/peak_list``                                                           ``chp_acq_peaks``         1       9,069    529     0
+   Whole unit                                                                   ``chp_acq``               1       174,129  15,366  50
+   ``fft``                                                                      ``chp_acq_fft``           1       118,342  9,451   15
+   ``fft/g_stage[*].g_twiddle.rotate``                                          ``chp_acq_fft_rotate``    7       87,599   5,970   0
+   ``fft/g_stage[*].g_twiddle.rotate/g_general.multiply_*``                     ``chp_acq_fft_multiply``  18      47,592   1,638   0
+   ``fft/g_stage[*].g_twiddle.rotate/g_general.twiddle``                        ``chp_acq_fft_twiddle``   6       25,101   2,101   0
+   ``fft/g_stage[*].g_twiddle.rotate/g_general.twiddle/g_factored.multiply_*``  ``chp_acq_fft_multiply``  8       13,980   636     0
+   ``fft/g_stage[*].stage``                                                     ``chp_acq_fft_stage``     15      30,212   3,333   15
+   ``sink``                                                                     ``chp_acq_sink``          1       18,195   1,349   20
+   ``sink/peak_list``                                                           ``chp_acq_peaks``         1       9,085    529     0
    ``sink/square_real, sink/square_imag``                                       ``chp_acq_multiply``      2       4,612    162     0
-   ``sink/sum_store, sink/hypothesis_store``                                    ``chp_ram_1p``            2       624      8       20
-   ``source``                                                                   ``chp_acq_source``        1       16,468   1,256   0
+   ``sink/sum_store, sink/hypothesis_store``                                    ``chp_ram_1p``            2       626      8       20
+   ``source``                                                                   ``chp_acq_source``        1       16,539   1,256   0
    ``source/product_*``                                                         ``chp_acq_multiply``      4       9,224    324     0
-   ``control``                                                                  ``chp_acq_control``       1       14,005   2,070   0
+   ``control``                                                                  ``chp_acq_control``       1       14,041   2,070   0
    ``control/reporter``                                                         ``chp_acq_report``        1       6,634    1,227   0
-   ``control/schedule``                                                         ``chp_acq_schedule``      1       1,325    96      0
+   ``control/schedule``                                                         ``chp_acq_schedule``      1       1,361    96      0
    ``control/divider``                                                          ``chp_acq_divide``        1       1,101    137     0
    ``registers``                                                                ``chp_acq_csr``           1       5,993    1,094   0
-   ``spectra``                                                                  ``chp_acq_spectrum``      1       1,020    146     15
+   ``spectra``                                                                  ``chp_acq_spectrum``      1       1,016    146     15
    ===========================================================================  ========================  ======  =======  ======  ======
 
-The acquisition engine is 2.9 times its budget. The FFT takes 117,428 of its 173,175 cells, and
-of those the twiddle rotations take 86,053, of which 45,846 are the 18 multipliers of the complex
-products and 25,429 the twiddle generators. The 15 butterfly stages take 30,844. The engine
-without the FFT (55,747 cells) is just under the budget of the whole engine. The full-size run of
-``make synth`` above gave 188,609 cells on an earlier tree. Note that ``make fft_area`` gives the
-FFT 62,831 cells (:doc:`fft`, Area). That target uses Yosys's generic script rather than the flow's
-synthesis, so its figure is not comparable with the 117,428 cells here.
+The acquisition engine is 2.9 times its budget. The table comes from the second run. The FFT
+takes 118,342 of its 174,129 cells, and of those the twiddle rotations take 87,599, of which
+47,592 are the 18 multipliers of the complex products and 25,101 the twiddle generators. The 15
+butterfly stages take 30,212. The engine without the FFT (55,787 cells) is just under the budget
+of the whole engine. The full-size run of ``make synth`` above gave 188,609 cells on an earlier
+tree.
+
+The first run, on the same RTL apart from the scaling bits, gave 173,175 cells and 15,952 flops,
+with 117,428 cells and 10,037 flops in the FFT. The second run has 586 fewer flops in the FFT
+(240 in the stages and 346 in the rotations) but 914 more cells. The 18 multipliers of the complex
+products share one module body, whose RTL did not change, and that body was mapped to 2,644 cells
+in place of 2,547, which adds 1,746. Without those multipliers the FFT went from 71,582 to 70,750
+cells. A change of a thousand cells therefore cannot be read from one pair of runs.
+
+The FFT in the flow and in make fft_area
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The flow's synthesis gives the FFT about twice the standard cells of ``make fft_area``. The
+table sets the three runs side by side. They elaborate the same RTL with the same parameters, put
+the same delay lines into the same 15 macros, and map the twiddle tables to logic, so the
+difference lies in how the logic is mapped to cells and in the module boundaries.
+
+.. list-table:: ``chp_acq_fft`` at 32,768 points in three syntheses
+   :header-rows: 1
+
+   * - Setting
+     - ``make fft_area``
+     - ``make fft_area FFT_AREA_MAP=flow``
+     - ``make synth_unit UNIT=chp_acq``
+   * - Elaboration
+     - slang, the FFT's files, ``Log2Points`` 15
+     - the same
+     - slang, the whole single build, ``FftLog2`` 15
+   * - Delay lines
+     - stages 0 to 9 in 15 macros, stages 10 to 14 in 992 flops
+     - the same
+     - the same
+   * - Twiddle tables
+     - ROM, then logic through ``memory_map``
+     - multiplexer trees (``bmuxmap``)
+     - multiplexer trees (``bmuxmap`` in ``syn/canonicalize.tcl``)
+   * - Module boundaries
+     - flattened
+     - flattened
+     - every module kept
+   * - Carry-lookahead adders
+     - Brent-Kung (Yosys's default)
+     - Kogge-Stone (the flow's map)
+     - Kogge-Stone
+   * - Generic ABC pass inside ``synth``
+     - yes
+     - no (``-noabc``)
+     - no
+   * - Cell mapping
+     - ``abc`` with Yosys's default script, no clock period, no buffering
+     - ``abc`` with the flow's speed script, 12,219 ps, buffering and sizing
+     - the same
+   * - Retiming
+     - none
+     - none
+     - none
+   * - Standard cells
+     - 62,893, with the macros
+     - 181,430, with the macros, of which 93,087 ``sg13g2_buf_1``
+     - 118,342, without the macros
+   * - Flops
+     - 9,147
+     - 9,306
+     - 9,451
+
+The three runs were made on the same RTL (commit a0fcb48). Both ``make fft_area`` runs count the 15
+macros as cells, and ``make synth_unit`` leaves them out.
+
+The cell mapping makes most of the difference. The flow's ABC script (``abc_speed.script`` of the
+flow, used for every unit unless ``ABC_AREA`` is set) restructures the logic for delay and then
+buffers and sizes it against the clock period. Yosys's default script runs logic optimization
+first (``fraig``, ``scorr``, ``dc2``), maps for area and leaves buffering to placement. On the
+flat FFT, the flow's script gives 88,328 standard cells apart from its 93,087 smallest buffers,
+against 62,878 with Yosys's default. Mapped as one flat piece, it also buffers far more than it
+does module by module in the flow, so the flat figure overstates the flow and is of no use as a
+quick stand-in for it. ``make fft_area FFT_AREA_MAP=flow`` took 1 h 6 min on a loaded machine
+(457 CPU seconds).
+
+The module boundaries add flops. With every boundary kept, a register bit that no later module
+reads stays in the netlist, and a constant on a port is not propagated into the module. Before
+the FFT's stages and twiddle rotations stopped carrying the scaling bits of earlier stages, the
+flow's run had 10,037 flops against the 9,147 of ``make fft_area``, and it now has 9,451.
+
+Nothing in ``syn/`` gives the product's FFT more logic than its RTL asks for: the delay lines,
+parameters and tables are the same in every run. What differs is the flow's choice of ABC script,
+which applies to every unit and which the budgets, taken from the flow, already assume. Setting
+``ABC_AREA`` was not tried in the flow.
 
 Register file alone
 ~~~~~~~~~~~~~~~~~~~
@@ -1310,8 +1404,9 @@ What was not run
   results).
 - ``make synth`` of the single build was not run again on this tree. Its figures above are those of
   the second run on the earlier tree.
-- ``make synth_unit`` of the IDU and the acquisition engine was run on commit ab32423 only, and
-  no timing was reported for either. The splits by instance of the one-slice run and the dual
+- ``make synth_unit`` of the IDU was run on commit ab32423 only, and that of the acquisition
+  engine on commits ab32423 and a0fcb48. No timing was reported for either, and neither
+  ``make fft_area`` run was timed. The splits by instance of the one-slice run and the dual
   build's run come from earlier trees and were not run again. Of the IDU's submodules, only
   ``chp_idu_discriminate``, ``chp_idu_sums`` and ``chp_idu_multiply.shared_multiply`` were
   synthesized alone. The selection of the other nine was checked only by matching their names
