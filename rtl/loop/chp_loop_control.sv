@@ -26,10 +26,11 @@ module chp_loop_control
 );
 
   localparam int unsigned IndexWidth = $clog2(NumChannels);
+  localparam int unsigned TreeWidth = 1 << IndexWidth;
 
   logic [NumChannels-1:0] active;
   logic [NumChannels-1:0] done_pending;
-  generation_t done_generation[NumChannels];
+  logic [GenerationWidth-1:1] done_generation[NumChannels];
   logic [NumChannels-1:0] done_request;
   logic [NumChannels-1:0] done_immediate;
   logic [NumChannels-1:0] done_matched;
@@ -58,24 +59,29 @@ module chp_loop_control
     end
   end
 
+  // Take the low bit of the awaited generation from switch_slot, which the same switch wrote
   always_comb begin
     done_matched = '0;
     if (finish_valid && done_pending[finish_channel]
-        && done_generation[finish_channel] == finish_generation) begin
+        && {done_generation[finish_channel], switch_slot[finish_channel]} == finish_generation) begin
       done_matched[finish_channel] = 1'b1;
     end
   end
 
-  // Pick the lowest channel with a report due
+  // Pick the lowest channel with a report due, through a tree of pairwise choices
   always_comb begin
-    next_done = '0;
-    next_done_found = 1'b0;
-    for (int c = NumChannels - 1; c >= 0; c--) begin
-      if (done_request[c]) begin
-        next_done = IndexWidth'(c);
-        next_done_found = 1'b1;
+    logic [TreeWidth-1:0] found;
+    logic [TreeWidth-1:0][IndexWidth-1:0] index;
+    found = TreeWidth'(done_request);
+    index = '0;
+    for (int unsigned level = 0; level < IndexWidth; level++) begin
+      for (int unsigned node = 0; node < (TreeWidth >> (level + 1)); node++) begin
+        index[node] = found[2*node] ? index[2*node] : index[2*node+1] | IndexWidth'(1 << level);
+        found[node] = found[2*node] || found[2*node+1];
       end
     end
+    next_done = index[0];
+    next_done_found = found[0];
   end
 
   always_comb begin
@@ -118,7 +124,7 @@ module chp_loop_control
 
   always_ff @(posedge clk) begin
     if (ctrl.switch_valid) begin
-      done_generation[switch_channel] <= ctrl.switch_event.generation;
+      done_generation[switch_channel] <= ctrl.switch_event.generation[GenerationWidth-1:1];
     end
     ctrl.done_channel <= channel_t'(next_done);
     ctrl.abort_ack_channel <= ctrl.abort_channel;
