@@ -37,7 +37,8 @@ module chp_loop_handoff
   localparam int unsigned LeftChipWidth = LeftWidth - HandoffChipFractionBits;
   localparam int unsigned OffsetWidth = 33;
   localparam int unsigned AdvanceWidth = 16;
-  localparam logic signed [LeftChipWidth-1:0] PeriodChips = LeftChipWidth'(CodeLength);
+  localparam int unsigned FloorWidth = HandoffChipFractionBits + AdvanceWidth;
+  localparam logic [LeftChipWidth-1:0] PeriodChips = LeftChipWidth'(CodeLength);
   localparam logic [ElapsedWidth-1:0] SamplesPerPeriod = ElapsedWidth'(2 * CodeLength);
 
   typedef enum logic [2:0] {
@@ -53,13 +54,14 @@ module chp_loop_handoff
 
   handoff_state_e state;
   handoff_request_t request;
-  logic [ElapsedWidth:0] span_difference;
+  logic [ElapsedWidth:0] span_sum;
+  logic [HighTimeWidth:0] snapshot_next;
   logic [ElapsedWidth-1:0] span;
   logic span_borrow;
   logic high_same;
   logic high_next;
   logic [ElapsedWidth-1:0] remainder;
-  logic [ElapsedWidth:0] remainder_difference;
+  logic [ElapsedWidth:0] remainder_sum;
   logic [3:0] step;
   logic [ElapsedWidth-1:0] step_divisor;
   logic input_fault;
@@ -72,27 +74,62 @@ module chp_loop_handoff
   logic signed [31:0] left_offset;
   logic signed [31:0] period_offset;
   logic [ChipWidth-1:0] chip_start;
-  logic [ChipWidth-1:0] chips_left_next;
   logic [ChipWidth-1:0] chips_left;
-  logic signed [LeftWidth-1:0] left_raw;
-  logic signed [LeftChipWidth-1:0] left_shift;
-  logic signed [LeftWidth-1:0] left_total;
-  logic signed [OffsetWidth-1:0] period_term;
-  logic signed [OffsetWidth-1:0] left_correction;
-  logic signed [LeftWidth-1:0] advance_floor;
-  logic [AdvanceWidth-1:0] advance;
+  logic [LeftWidth-1:0] left_raw;
+  logic left_below;
+  logic left_beyond;
+  logic [FloorWidth-2:0] left_total;
+  logic [OffsetWidth-1:0] left_correction;
+  logic [FloorWidth-1:0] correction_extended;
+  logic [HandoffChipFractionBits:0] floor_low;
+  logic [AdvanceWidth-1:0] floor_high_carry;
+  logic [AdvanceWidth-1:0] floor_high;
+  logic [AdvanceWidth:0] start_low;
+  logic [TimeWidth-AdvanceWidth-1:0] start_high_next;
+  logic [AdvanceWidth-1:0] advance_whole;
+  logic advance_wraps;
   logic [HandoffChipFractionBits-1:0] advance_spare;
+
+  // Every sum of the unit has a whole cycle, so ripple carries meet the clock and take far less
+  // area than the parallel-prefix adders that the flow maps a + to
+  function automatic logic [TimeWidth:0] ripple_sum(logic [TimeWidth-1:0] a, logic [TimeWidth-1:0] b,
+                                                    logic carry_in);
+    logic [TimeWidth:0] sum;
+    logic carry;
+    carry = carry_in;
+    for (int unsigned index = 0; index < TimeWidth; index++) begin
+      sum[index] = a[index] ^ b[index] ^ carry;
+      carry = (a[index] & b[index]) | (carry & (a[index] ^ b[index]));
+    end
+    sum[TimeWidth] = carry;
+    return sum;
+  endfunction
+
+  function automatic logic at_least(logic [TimeWidth-1:0] value, logic [TimeWidth-1:0] limit);
+    logic [TimeWidth:0] sum;
+    sum = ripple_sum(value, ~limit, 1'b1);
+    return sum[TimeWidth];
+  endfunction
 
   function automatic logic clamped(logic [31:0] value);
     return value == 32'h7FFF_FFFF || value == 32'h8000_0000;
   endfunction
 
   // Split the span at bit 24, so that only its low part needs a subtractor. The span is in range
-  // when the high parts are equal without a borrow, or differ by one with it.
-  assign span_difference = {1'b0, requests.payload.start_time[ElapsedWidth-1:0]}
-                           - {1'b0, requests.payload.result.snapshot_time[ElapsedWidth-1:0]};
+  // when the high parts are equal without a borrow, or differ by one with it. A difference taken
+  // with the subtrahend inverted over all 64 bits carries its borrow in the bit above its width.
+  assign span_sum = (ElapsedWidth + 1)'(ripple_sum(
+      TimeWidth'(requests.payload.start_time[ElapsedWidth-1:0]),
+      ~TimeWidth'(requests.payload.result.snapshot_time[ElapsedWidth-1:0]),
+      1'b1
+  ));
+  assign snapshot_next = (HighTimeWidth + 1)'(ripple_sum(
+      TimeWidth'(requests.payload.result.snapshot_time[TimeWidth-1:ElapsedWidth]), '0, 1'b1
+  ));
+
+  // Subtract 2 L << k while the remainder holds it, for k = 9 down to 0
   assign step_divisor = SamplesPerPeriod << (ReduceSteps - 1 - 32'(step));
-  assign remainder_difference = {1'b0, remainder} - {1'b0, step_divisor};
+  assign remainder_sum = (ElapsedWidth + 1)'(ripple_sum(TimeWidth'(remainder), ~TimeWidth'(step_divisor), 1'b1));
 
   // Powers enter the converter halved, so that every word reads as a positive integer
   assign operand_early = {1'b0, request.result.early_power[31:1]};
@@ -105,30 +142,38 @@ module chp_loop_handoff
   assign operand_half = span[0] ? ConstHalf : FloatZero;
   assign operand_left = 32'(chips_left);
 
-  // Whole chips from the start to the next epoch, 1 to 10,230
-  assign chip_start = ChipWidth'(request.result.lag) + ChipWidth'(remainder >> 1);
-  assign chips_left_next = chip_start >= ChipWidth'(CodeLength) ? ChipWidth'(2 * CodeLength) - chip_start
-                                                                : ChipWidth'(CodeLength) - chip_start;
-
   assign requests.ready = state == HandoffIdle && !rst;
   assign job_valid = state == HandoffWait;
 
-  // Chips to the epoch before the wrap, in units of 2^-24 chip, and the period that brings them
-  // into 0 to one period. The period has no fraction bits, so only the whole chips move.
-  assign left_raw = (LeftWidth'(chips_left) <<< HandoffChipFractionBits) - LeftWidth'(code_offset);
-  assign left_shift = left_raw < 0 ? PeriodChips
-                    : left_raw[LeftWidth-1:HandoffChipFractionBits] >= PeriodChips ? -PeriodChips
-                    : '0;
+  // Epoch from 2 r - r e - 1, so that the sample count rounded up is its whole part plus one and
+  // the fraction left over is its inverted low part. Here r e is left_offset plus one period_offset
+  // per code period added to r. The whole part selects between two sums to keep the carry short.
+  assign correction_extended = ~FloorWidth'(signed'(left_correction));
+  assign floor_low = (HandoffChipFractionBits + 1)'(ripple_sum(
+      TimeWidth'({left_total[HandoffChipFractionBits-2:0], 1'b0}),
+      TimeWidth'(correction_extended[HandoffChipFractionBits-1:0]),
+      1'b0
+  ));
+  assign floor_high = AdvanceWidth'(ripple_sum(
+      TimeWidth'(left_total[HandoffChipFractionBits-1+:AdvanceWidth]),
+      TimeWidth'(correction_extended[HandoffChipFractionBits+:AdvanceWidth]),
+      1'b0
+  ));
+  assign floor_high_carry = AdvanceWidth'(ripple_sum(
+      TimeWidth'(left_total[HandoffChipFractionBits-1+:AdvanceWidth]),
+      TimeWidth'(correction_extended[HandoffChipFractionBits+:AdvanceWidth]),
+      1'b1
+  ));
 
-  // Samples to the epoch: 2 r minus r e, where the program gives r e as left_offset plus one
-  // period_offset per code period added to r
-  assign period_term = left_shift > 0 ? OffsetWidth'(period_offset)
-                     : left_shift < 0 ? -OffsetWidth'(period_offset)
-                     : '0;
-
-  // Form 2 r - r e - 1, so that the sample count rounded up is its whole part plus one and the
-  // fraction left over is its inverted low part
-  assign advance_floor = (left_total <<< 1) + ~LeftWidth'(left_correction);
+  // Add the samples to the start, selecting the high part's increment by the low part's carry
+  assign start_low = (AdvanceWidth + 1)'(ripple_sum(
+      TimeWidth'(request.start_time[AdvanceWidth-1:0]),
+      advance_wraps ? '0 : TimeWidth'(advance_whole),
+      !advance_wraps
+  ));
+  assign start_high_next = (TimeWidth - AdvanceWidth)'(ripple_sum(
+      TimeWidth'(request.start_time[TimeWidth-1:AdvanceWidth]), '0, 1'b1
+  ));
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -172,25 +217,22 @@ module chp_loop_handoff
     case (state)
       HandoffIdle: begin
         request <= requests.payload;
-        span <= span_difference[ElapsedWidth-1:0];
-        span_borrow <= span_difference[ElapsedWidth];
+        span <= span_sum[ElapsedWidth-1:0];
+        span_borrow <= span_sum[ElapsedWidth];
         high_same <= requests.payload.start_time[TimeWidth-1:ElapsedWidth]
                      == requests.payload.result.snapshot_time[TimeWidth-1:ElapsedWidth];
-        high_next <= (HighTimeWidth + 1)'(requests.payload.start_time[TimeWidth-1:ElapsedWidth])
-                     == (HighTimeWidth + 1)'(requests.payload.result.snapshot_time[TimeWidth-1:ElapsedWidth])
-                        + 1'b1;
+        high_next <= {1'b0, requests.payload.start_time[TimeWidth-1:ElapsedWidth]} == snapshot_next;
         step <= '0;
         captured <= '0;
         clamp_seen <= 1'b0;
       end
       HandoffReduce: begin
-        // Check the span on the first step, then subtract 2 L << k for k = 9 down to 0
         if (step == '0) begin
           remainder <= span;
           input_fault <= (!(high_same && !span_borrow && span != '0) && !(high_next && span_borrow))
-                         || request.result.lag >= LagWidth'(CodeLength);
-        end else if (!remainder_difference[ElapsedWidth]) begin
-          remainder <= remainder_difference[ElapsedWidth-1:0];
+                         || at_least(TimeWidth'(request.result.lag), TimeWidth'(CodeLength));
+        end else if (!remainder_sum[ElapsedWidth]) begin
+          remainder <= remainder_sum[ElapsedWidth-1:0];
         end
         step <= step + 1'b1;
         fault <= 1'b1;
@@ -214,18 +256,36 @@ module chp_loop_handoff
         end
       end
       HandoffCombine: begin
+        // Wrap the chips left into 0 to one period, which moves only the whole chips
         fault <= clamp_seen;
-        left_total <= {left_raw[LeftWidth-1:HandoffChipFractionBits] + left_shift,
-                       left_raw[HandoffChipFractionBits-1:0]};
-        left_correction <= OffsetWidth'(left_offset) + period_term;
+        left_total <= {
+          (FloorWidth - 1 - HandoffChipFractionBits)'(ripple_sum(
+              TimeWidth'(left_raw[LeftWidth-1:HandoffChipFractionBits]),
+              left_below ? TimeWidth'(PeriodChips) : left_beyond ? ~TimeWidth'(PeriodChips) : '0,
+              left_beyond
+          )),
+          left_raw[HandoffChipFractionBits-1:0]
+        };
+        left_correction <= OffsetWidth'(ripple_sum(
+            TimeWidth'(signed'(left_offset)),
+            left_below ? TimeWidth'(signed'(period_offset))
+                       : left_beyond ? ~TimeWidth'(signed'(period_offset)) : '0,
+            left_beyond
+        ));
       end
       HandoffEpoch: begin
-        advance <= AdvanceWidth'(advance_floor >>> HandoffChipFractionBits) + 1'b1;
-        advance_spare <= ~advance_floor[HandoffChipFractionBits-1:0];
+        advance_whole <= floor_low[HandoffChipFractionBits] ? floor_high_carry : floor_high;
+        advance_wraps <= (floor_low[HandoffChipFractionBits] ? floor_high_carry : floor_high) == '1;
+        advance_spare <= ~floor_low[HandoffChipFractionBits-1:0];
       end
       HandoffAdvance: begin
+        // Round the samples up, so that the phase at the start is never before the epoch. The
+        // count is 16 bits wide, so a whole part of all ones adds nothing.
         if (!fault) begin
-          request.start_time <= request.start_time + rx_time_t'(advance);
+          request.start_time <= {
+            start_low[AdvanceWidth] ? start_high_next : request.start_time[TimeWidth-1:AdvanceWidth],
+            start_low[AdvanceWidth-1:0]
+          };
         end
       end
       default: ;
@@ -235,9 +295,23 @@ module chp_loop_handoff
     end
   end
 
-  // Keep the chips left in a register, off the path into the multiplier
+  // Whole chips from the start to the next epoch, 1 to 10,230, then the chips to the epoch before
+  // the wrap in units of 2^-24 chip and the side of one period that they fall on. Each step is
+  // registered on every cycle, so its value is ready before the program or Combine reads it.
   always_ff @(posedge clk) begin
-    chips_left <= chips_left_next;
+    chip_start <= ChipWidth'(ripple_sum(TimeWidth'(request.result.lag), TimeWidth'(remainder >> 1), 1'b0));
+    chips_left <= ChipWidth'(ripple_sum(
+        at_least(TimeWidth'(chip_start), TimeWidth'(CodeLength)) ? TimeWidth'(2 * CodeLength)
+                                                                  : TimeWidth'(CodeLength),
+        ~TimeWidth'(chip_start),
+        1'b1
+    ));
+    left_raw <= LeftWidth'(ripple_sum(
+        TimeWidth'({chips_left, HandoffChipFractionBits'(0)}), ~TimeWidth'(code_offset), 1'b1
+    ));
+    left_below <= left_raw[LeftWidth-1];
+    left_beyond <= !left_raw[LeftWidth-1]
+                   && at_least(TimeWidth'(left_raw[LeftWidth-1:HandoffChipFractionBits]), TimeWidth'(PeriodChips));
   end
 
   // A faulted answer carries the request's fields and zero words
