@@ -81,6 +81,30 @@ module chp_loop_csr
   assign gain_hit = offset >= LoopGainSet1 && gain_offset < GainSetsBytes
                     && 32'(gain_word_index) < GainSetWords;
 
+  // Count with a ripple carry, which is short enough for a counter and far smaller than the
+  // parallel-prefix adder that the flow maps a + to
+  function automatic logic [31:0] count_up(logic [31:0] value, logic [1:0] amount);
+    logic [31:0] sum;
+    logic carry;
+    carry = 1'b0;
+    for (int unsigned index = 0; index < 32; index++) begin
+      logic addend;
+      addend = index < 2 ? amount[index] : 1'b0;
+      sum[index] = value[index] ^ addend ^ carry;
+      carry = (value[index] & addend) | (carry & (value[index] ^ addend));
+    end
+    return sum;
+  endfunction
+
+  function automatic logic above(logic [ArrivalWidth-1:0] value, logic [ArrivalWidth-1:0] limit);
+    logic greater;
+    greater = 1'b0;
+    for (int unsigned index = 0; index < ArrivalWidth; index++) begin
+      greater = (value[index] & !limit[index]) | (!(value[index] ^ limit[index]) & greater);
+    end
+    return greater;
+  endfunction
+
   always_comb begin
     error_set = '0;
     error_set[LoopErrorFault] = fault_seen;
@@ -140,11 +164,11 @@ module chp_loop_csr
       end
       csr.interrupt <= 1'b0;
     end else begin
-      jobs <= jobs + 32'(job_done);
-      faults <= faults + 32'(fault_seen);
-      stale <= stale + 32'(stale_seen) + 32'(stale_dropped);
-      superseded_count <= superseded_count + 32'(superseded);
-      record_drops <= record_drops + 32'(record_dropped);
+      jobs <= count_up(jobs, {1'b0, job_done});
+      faults <= count_up(faults, {1'b0, fault_seen});
+      stale <= count_up(stale, {stale_seen && stale_dropped, stale_seen != stale_dropped});
+      superseded_count <= count_up(superseded_count, {1'b0, superseded});
+      record_drops <= count_up(record_drops, {1'b0, record_dropped});
       if (fault_seen) begin
         last_fault_channel <= fault_channel;
       end
@@ -164,7 +188,7 @@ module chp_loop_csr
       end
       if (write && offset == LoopMaxLatency) begin
         max_latency <= '0;
-      end else if (latency_valid && latency > max_latency) begin
+      end else if (latency_valid && above(latency, max_latency)) begin
         max_latency <= latency;
       end
       csr.interrupt <= (error_set & ~error & irq_enable) != '0;
