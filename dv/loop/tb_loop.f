@@ -16,6 +16,7 @@ rtl/common/chp_ram_2p_checker.sv
 rtl/common/chp_fifo_checker.sv
 rtl/common/chp_abort_tag_checker.sv
 rtl/loop/chp_loop_checker.sv
+rtl/loop/chp_loop_queue_checker.sv
 dv/loop/loop_fp_ref_pkg.sv
 dv/loop/loop_model_pkg.sv
 +incdir+dv/loop

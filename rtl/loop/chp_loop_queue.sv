@@ -57,6 +57,11 @@ module chp_loop_queue
   logic store_write;
   logic out_valid;
   job_t read_entry;
+  logic [6:0] queued_count;
+  logic count_abort;
+  logic count_write;
+  logic count_pop;
+  logic [1:0] count_down;
 
   // A seed or a pop takes the store for the cycle, so packets wait
   assign pop = !rst && order_pop_valid && !out_valid && !seed_valid;
@@ -93,6 +98,15 @@ module chp_loop_queue
   assign order_push_valid = store_write && !queued[write_channel];
   assign order_push_data = write_channel;
 
+  // Keep the number of queued channels by the changes of each cycle instead of counting the flags.
+  // A later change to the same channel overrides an earlier one, as in the flag update below.
+  assign count_abort = abort_valid && queued[abort_channel];
+  assign count_write = store_write && !(abort_valid && abort_channel == write_channel)
+                       && !queued[write_channel];
+  assign count_pop = pop && queued[order_pop_data] && !(abort_valid && abort_channel == order_pop_data)
+                     && !(store_write && write_channel == order_pop_data);
+  assign count_down = {count_abort && count_pop, count_abort != count_pop};
+
   always_ff @(posedge clk) begin
     if (rst) begin
       queued <= '0;
@@ -101,6 +115,7 @@ module chp_loop_queue
       superseded <= 1'b0;
       stale_dropped <= 1'b0;
       aborted <= '0;
+      queued_count <= '0;
       waiting <= '0;
     end else begin
       superseded <= accept && !packet_dead && (queued[packet.channel] || queued_seed[packet.channel]);
@@ -126,7 +141,8 @@ module chp_loop_queue
       end else if (job_ready || (abort_valid && abort_channel == read_entry.packet.channel)) begin
         out_valid <= 1'b0;
       end
-      waiting <= 7'($countones(queued));
+      queued_count <= queued_count + 7'(count_write) - 7'(count_down);
+      waiting <= queued_count;
     end
   end
 
