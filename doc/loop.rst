@@ -1393,9 +1393,10 @@ runs the two that measure these figures alone. The targets are the specification
    * - Standard cells of ``chp_loop`` with the Kalman program at full size (48 channels), SRAM
        macros excluded
      - 50,000
-     - 57,355 (7,551 flops), over the budget. 48,185 cells before the three global gain sets, the
-       next-length rule and the wait rule. The register block takes 8,435 cells with the gain sets,
-       the sequencer 33,127, the handoff unit 6,770 and the queue 4,061
+     - 55,246 (7,414 flops), over the budget. 57,355 cells on the first run after the three
+       global gain sets, the next-length rule and the wait rule, and 48,185 before them. The
+       register block takes 8,521 cells with the gain sets, the sequencer 33,085, the handoff unit
+       4,942 and the queue 3,838 (:doc:`physical`, Loop engine alone)
      - ``make synth_unit UNIT=chp_loop``
 
 The Kalman filter's jitter is above the PLL's because the reset ``h0`` and ``h-2`` describe a
