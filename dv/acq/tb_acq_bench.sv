@@ -1016,20 +1016,74 @@ module tb_acq_bench #(
     default_search();
     reset_block();
 
+    // Run each test in a fork of its own, because Verilator would otherwise inline every test into one
+    // coroutine, which the C++ compiler takes minutes to build
     case (test_name)
-      "search": test_search();
-      "strong_weak": test_strong_weak();
-      "stride": test_stride();
-      "sign": test_sign();
-      "soft_reset": test_soft_reset();
-      "soft_reset_sweep": test_soft_reset_sweep();
-      "export": test_export(-1);
-      "export_error": test_export(int'(Samples / 8 / 2));
-      "refused": test_refused();
-      "request": test_request();
-      "snapshot_soft_reset": test_snapshot_soft_reset();
-      "full": test_full();
-      "full_search": test_full_search();
+      "search": begin
+        fork
+          test_search();
+        join
+      end
+      "strong_weak": begin
+        fork
+          test_strong_weak();
+        join
+      end
+      "stride": begin
+        fork
+          test_stride();
+        join
+      end
+      "sign": begin
+        fork
+          test_sign();
+        join
+      end
+      "soft_reset": begin
+        fork
+          test_soft_reset();
+        join
+      end
+      "soft_reset_sweep": begin
+        fork
+          test_soft_reset_sweep();
+        join
+      end
+      "export": begin
+        fork
+          test_export(-1);
+        join
+      end
+      "export_error": begin
+        fork
+          test_export(int'(Samples / 8 / 2));
+        join
+      end
+      "refused": begin
+        fork
+          test_refused();
+        join
+      end
+      "request": begin
+        fork
+          test_request();
+        join
+      end
+      "snapshot_soft_reset": begin
+        fork
+          test_snapshot_soft_reset();
+        join
+      end
+      "full": begin
+        fork
+          test_full();
+        join
+      end
+      "full_search": begin
+        fork
+          test_full_search();
+        join
+      end
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
