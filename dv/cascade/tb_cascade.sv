@@ -1231,12 +1231,34 @@ module tb_cascade
     env.wait_alignment(offset);
     chp_report::info(test_name, $sformatf("%0d channels, design sample 0 is model sample %0d", NumChannels,
                                           offset));
+    // Run each test in a fork of its own, because Verilator would otherwise inline every test into one
+    // coroutine, which the C++ compiler takes minutes to build
     case (test_name)
-      "cascade_track": test_track();
-      "cascade_loss": test_loss();
-      "cascade_nh20_timeout": test_nh20_timeout();
-      "cascade_load48": test_load();
-      "cascade_satellite_off": test_satellite_off();
+      "cascade_track": begin
+        fork
+          test_track();
+        join
+      end
+      "cascade_loss": begin
+        fork
+          test_loss();
+        join
+      end
+      "cascade_nh20_timeout": begin
+        fork
+          test_nh20_timeout();
+        join
+      end
+      "cascade_load48": begin
+        fork
+          test_load();
+        join
+      end
+      "cascade_satellite_off": begin
+        fork
+          test_satellite_off();
+        join
+      end
     endcase
     chp_report::finish();
   endtask

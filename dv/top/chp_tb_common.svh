@@ -150,27 +150,68 @@ task automatic run_test(string test_name);
   env.start();
   env.hardware_reset(chp_random::range(4, 40));
   $asserton;
-  chp_top_tests::run(env, test_name, found);
+
+  // Call each test package in a fork of its own, because Verilator would otherwise inline them all into
+  // one coroutine, which the C++ compiler takes minutes to build
+  fork
+    chp_top_tests::run(env, test_name, found);
+  join
 `ifdef CHP_TRACK_TESTS
-  if (!found) chp_track_tests::run(env, test_name, found);
+  if (!found) begin
+    fork
+      chp_track_tests::run(env, test_name, found);
+    join
+  end
 `endif
 `ifdef CHP_SYSTEM_TESTS
-  if (!found) chp_retune_tests::run(env, test_name, found);
-  if (!found) chp_heading_tests::run(env, test_name, found);
-  if (!found) chp_frontend_tests::run(env, test_name, found);
-  if (!found) chp_abort_tests::run(env, test_name, found);
+  if (!found) begin
+    fork
+      chp_retune_tests::run(env, test_name, found);
+    join
+  end
+  if (!found) begin
+    fork
+      chp_heading_tests::run(env, test_name, found);
+    join
+  end
+  if (!found) begin
+    fork
+      chp_frontend_tests::run(env, test_name, found);
+    join
+  end
+  if (!found) begin
+    fork
+      chp_abort_tests::run(env, test_name, found);
+    join
+  end
 `endif
 `ifdef CHP_CORNER_TESTS
-  if (!found) chp_corner_tests::run(env, test_name, found);
+  if (!found) begin
+    fork
+      chp_corner_tests::run(env, test_name, found);
+    join
+  end
 `endif
 `ifdef CHP_ACQ_TESTS
-  if (!found) chp_acq_tests::run(env, test_name, found);
+  if (!found) begin
+    fork
+      chp_acq_tests::run(env, test_name, found);
+    join
+  end
 `endif
 `ifdef CHP_FEC_TESTS
-  if (!found) chp_fec_tests::run(env, test_name, found);
+  if (!found) begin
+    fork
+      chp_fec_tests::run(env, test_name, found);
+    join
+  end
 `endif
 `ifdef CHP_BLANKING_TESTS
-  if (!found) chp_blanking_tests::run(env, test_name, found);
+  if (!found) begin
+    fork
+      chp_blanking_tests::run(env, test_name, found);
+    join
+  end
 `endif
   if (!found) chp_report::fatal("harness", {"unknown test ", test_name});
   chp_report::finish();
