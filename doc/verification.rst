@@ -1623,6 +1623,56 @@ Mutant row 45 drops a case item of the loop program table, which still renumbers
 module, so it builds at ``-O0`` without coverage, for 49 s against 61 s with the options of
 ``make test``.
 
+The same inlining puts every test of a testbench into one coroutine when a process picks the test by
+name and calls it. GCC spends much of such a build on that one function, most of it in incremental SSA
+updates, whose cost grows faster than the function (215 of the 463 CPU seconds of ``tb_top_small``
+went to the file that held its test coroutine of 59,000 lines). Each such call is therefore placed in
+a ``fork``/``join`` of its own, which Verilator compiles as a coroutine of its own. This is done for
+the test packages in the harness of the top-level testbenches (``dv/top/chp_tb_common.svh``) and for
+the tests of ``tb_cascade`` and ``tb_acq_bench``. A fork with one branch and ``join`` suspends its
+parent until the test ends, so a test runs exactly as it did when it was called directly. When you add
+a test package to the harness or a test to one of these ``case`` statements, wrap it the same way. The
+largest coroutine left in the top-level testbenches is that of the retuning package (32,600 lines),
+which only an edit of that package can split.
+
+The builds below were measured with ``CCACHE_DISABLE=1`` on the shared machine under a load of 25 to
+37, the old and the new tree at the same time. The test logs of the new builds were compared with
+those of the old ones and hold the same lines, final simulation time included (apart from the CPU
+line and the source line of ``$finish``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build (tests compared)
+     - Before
+     - After
+   * - ``tb_top_small``, cover points (``top_corr_open_loop``, ``top_abort_dump_waiting``,
+       ``fe_conditioning``, ``cascade_nh20_timeout_short``)
+     - 463
+     - 332
+   * - ``tb_top_dual_small``, cover points (built by the runner's Verilator command alone, no test run)
+     - 271
+     - 243
+   * - ``tb_acq``, line points (its eleven tests of ``make test``)
+     - 226
+     - 178
+   * - ``tb_seq`` at ``-O0``, line points (not kept)
+     - 77
+     - 77
+   * - ``tb_corr_array``, line points (not kept)
+     - 113
+     - 111
+   * - ``tb_fec``, line points (not kept)
+     - 94
+     - 88
+
+``tb_seq`` (a coroutine of 65,000 lines, compiled at ``-O0``), ``tb_corr_array`` (21,000 lines) and
+``tb_fec`` (14,000 lines) gained no more than the spread of the measurement, so they still call their
+tests directly. ``tb_top_dual_small`` gains less than ``tb_top_small`` because the retuning package
+is most of its test coroutine. ``tb_top_single``, ``tb_top_dual``, ``tb_acq_shallow`` and
+``tb_acq_full`` have the change through the shared files but were not measured, and no whole
+``.ci/run`` has been made since.
+
 The list of testbenches with line points was chosen from one run of all 24 unit testbenches and
 ``tb_top_seq`` with line points and a cheap part of their tests (124 tests of 8 s or less in
 ``dv/test_seconds.txt``, the cheapest test where a testbench had none, and ``timebase_epoch_1hz``),
