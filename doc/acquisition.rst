@@ -245,9 +245,32 @@ the capture runs, and then searches ``bin_count`` bins (0 counts as 1) with
    AcqFreqFirst = carrier_freq − ((bin_count − 1) >> 1) · AcqFreqStep
 
 and the blocks, stride and scaling of the job registers, always with the refine job. It answers with
-one ``acq_result_t`` on ``acq_results`` with ``named_channel`` set. ``carrier_freq`` in both has the
-scaling of the correlator's carrier frequency word. A request whose blocks run past the capture
-answers with every power zero.
+one ``acq_result_t`` on ``acq_results`` with ``named_channel`` and ``from_request`` set.
+``carrier_freq`` in both has the scaling of the correlator's carrier frequency word. A request whose
+blocks run past the capture answers with every power zero.
+
+Cancels
+~~~~~~~
+
+The sequencer sends a cancel naming a channel on ``acq_cancels`` when it stops waiting for that
+channel's request. The engine takes a cancel in every cycle outside hardware reset, and it ends the
+sequencer request of that channel as follows.
+
+- A request that is offered on ``acq_requests`` is taken in the cycle of the cancel and is not run,
+  even while a host job runs. A cancel that arrives during the acquisition soft reset is kept, and
+  the request is taken and dropped in the first cycle after the soft reset.
+- A request that runs is stopped in the cycle of the cancel. The engine drops ``acquire``, which
+  also ends a capture for the request, and holds the FFT, the pass source, the sink, the spectrum
+  stores and the divider in reset for 3 cycles, so that snapshot reads in flight land there. It is
+  idle (engine state 0) from the fourth cycle after the cancel and accepts a host command from then
+  on. ``AcqStatus`` shows engine state 14 in the 3 cycles before.
+
+A cancelled request writes no result register, sends no result or record and does not count in
+``AcqJobs``. The code-ready bit stays clear unless the request's code spectrum was complete, in which
+case it is set for the request's code, as after a finished request. The engine ignores a cancel that
+names a channel whose request it does not hold, and one that arrives once the request's answer is
+being reported (engine states 11 and 12), so that answer still goes out. A cancel never ends a host
+job, whatever channel ``AcqJobChannel`` names.
 
 Results to the sequencer
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -260,6 +283,8 @@ Every finished job sends one ``acq_result_t``. ``named_channel`` and ``channel``
 
    * - Field
      - Value
+   * - ``from_request``
+     - 1 for the answer to a sequencer request, 0 for a host job
    * - ``snapshot_time``
      - Start time of the searched capture
    * - ``lag``, ``carrier_freq``, ``peak_power``
@@ -279,7 +304,7 @@ Records
 With ``AcqRecordBit`` set, a finished job sends two acquisition records (type 0x06) through the DMA.
 The header carries the job channel when it is named (0xFF otherwise), generation and task number
 zero, the low 16 bits of ``AcqJobs`` as sequence number, and in its flags bit 0 the part (0 or 1),
-bit 1 named channel and bit 2 refined. The time word is the snapshot start time.
+bit 1 named channel, bit 2 refined and bit 3 sequencer request (``from_request`` of the result). The time word is the snapshot start time.
 
 .. list-table::
    :header-rows: 1
@@ -320,7 +345,8 @@ results are meaningful whatever these flags say, but a saturated peak is smaller
 The acquisition soft reset (``ControlResetAcq``) ends a command or request at once, resets the FFT,
 drops a sequencer request in progress without an answer, releases the snapshot, clears the code-ready
 bit and returns every register of the window to its reset value for as long as it is set. The window
-answers every access with SLVERR while it is set, and ``acq_requests`` takes nothing. The
+answers every access with SLVERR while it is set, and ``acq_requests`` takes nothing. A cancel
+that arrives meanwhile is kept (see `Cancels`_). The
 non-coherent store, the spectrum buffers and the code spectrum are rewritten by the next commands
 before they are read.
 
@@ -540,6 +566,9 @@ Ports
    * - ``acq_requests``
      - ``chp_stream_if.sink`` of ``acq_request_t``
      - Narrow searches from the sequencer
+   * - ``acq_cancels``
+     - ``chp_stream_if.sink`` of ``channel_t``
+     - Cancels of sequencer requests, taken in every cycle outside hardware reset
    * - ``acq_results``
      - ``chp_stream_if.source`` of ``acq_result_t``
      - One result per finished job
@@ -637,7 +666,16 @@ queue of 16 entries (``tb_acq_shallow``), and once at full size.
        written during it, which leave the running job unchanged
    * - ``acq_request``
      - A sequencer request that waits for a running capture, captures, computes the code spectrum
-       from its own generator settings and answers with the refine powers and a named channel
+       from its own generator settings and answers with the refine powers, a named channel and
+       ``from_request`` set, which both records carry in flag bit 3
+   * - ``acq_request_cancel``
+     - Eight cancels of a running request, from the first cycle after it is taken to mid-search,
+       each of which must leave the engine idle within 4 cycles with the snapshot free, no result,
+       record or job count. The bench prints the longest wait on a line beginning ``FIGURE``. Then a
+       cancel naming another channel, which the request must outlive with its answer, a cancel of a
+       request offered behind a host job that names the same channel, which must take the request off
+       the port and let the host job finish with ``from_request`` clear, a cancel during the soft
+       reset, after which the offered request must not run, and a clean host search
    * - ``acq_full_size``
      - 32,768 points, code length 10,230, two bins of one block against the model
    * - ``acq_search_shallow``, ``acq_request_shallow``, ``acq_soft_reset_sweep_shallow``

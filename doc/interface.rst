@@ -124,6 +124,14 @@ Where requests meet, the outcome is fixed:
   nothing. A window command and an engine request in the same cycle go to the window command.
 - A code command or search job written while the engine runs is refused with ``AcqErrorBusy``. A
   sequencer request waits until the engine is idle and then runs, ahead of any later host command.
+- When the sequencer stops waiting for its request, it names the channel on the internal
+  ``acq_cancels`` stream from the sequencer to the engine. The engine drops that request whether it
+  waits or runs, without a result, and takes host commands again from the fourth cycle after the
+  cancel. An answer already offered when the cancel arrives still goes out, and the sequencer drops
+  it with ``SeqStatus.ResultDropped``. A cancel never ends a host job.
+- Every acquisition result and record says whether it answers a sequencer request or a host job
+  (``from_request`` of the result, flag bit 3 of the acquisition record). The sequencer takes only
+  the former as its request's answer.
 - Engine settings are copied when a command starts, so writing them during a job changes only the
   next job.
 - The acquisition soft reset ends the engine's command at once and releases the snapshot. An AXI error

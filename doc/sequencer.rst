@@ -434,22 +434,31 @@ reset gets the page reset values (the L5 XA and XB taps, all-ones initial states
 8,190 XA short cycle). The acquisition engine queues the request behind any job in progress. Its
 result must name the channel.
 
-A request that has been offered on ``acq_requests`` cannot be taken back, because the port holds an
-offered request until it is taken. The sequencer withdraws the request instead when its channel
-stops waiting for it, which is every transition whose event record has the search pending bit clear
-(search result, search timeout, host handoff, host retask, release and abort). A request that is due
-and not yet offered is dropped. One that is offered, or already taken by the acquisition engine,
-still runs to its end, and its result is dropped without a transition, record or handoff request
-and sets ``SeqStatus.ResultDropped``. It still becomes the held result for the host's handoff
-command.
+The sequencer withdraws the request when its channel stops waiting for it, which is every
+transition whose event record has the search pending bit clear (search result, search timeout, host
+handoff, host retask, release and abort). A request that is due and not yet offered is dropped. For
+a request that is offered on ``acq_requests``, or that the acquisition engine has taken and not yet
+answered, the sequencer sends a cancel naming the channel on ``acq_cancels`` in the cycle after the
+transition. The cancel is a single transfer, because the engine takes one in every cycle. The engine
+then takes an offered request off the port without running it, or ends a running one without a
+result, and is free for host commands 4 cycles after the cancel (see the acquisition document). An
+offered request cannot simply be taken back by the sequencer, because the port holds it until it is
+taken.
 
-The sequencer tells the answer to its own request from the result of a host job by their order. It
-notes the channel of each request that the engine takes, and the next acquisition result belongs to
-that request if it names the same channel, because the engine runs no host job while a request
-runs. Every other result is handled by the stage table, so a host job that names a manual channel
-still starts an automatic handoff. An acquisition soft reset drops a running request without an
-answer. After one, the next result that names the same channel is taken for the dropped request's
-answer, and it is dropped if that request was withdrawn.
+Every acquisition result carries ``from_request``, which the engine sets for the answer to a
+sequencer request and clears for a host job. The sequencer takes a result as its request's answer
+only when ``from_request`` is set and the result names the channel of the request that the engine
+took last, and that request has not been withdrawn. Only the answer that the engine had already
+offered when the cancel reached it can arrive after a withdrawal. Such an answer, and any other
+result with ``from_request`` set that matches no waiting request, is dropped without a transition,
+record or handoff request and sets ``SeqStatus.ResultDropped``. It still becomes the held result for
+the host's handoff command. A result with ``from_request`` clear comes from a host job and is always
+handled by the stage table, so a host job that names a manual channel starts an automatic handoff,
+and one that names a channel with a search pending is taken as its search result (causes 15 and 16).
+
+An acquisition soft reset drops a running request without an answer. The channel then waits until
+its search timeout or a host job's result ends the wait, and the cancel sent then is ignored by the
+engine.
 
 Commits, aborts and host retasks
 --------------------------------
@@ -760,6 +769,10 @@ Ports
    * - ``acq_requests``
      - ``chp_stream_if.source`` of ``acq_request_t``
      - Narrow search requests
+   * - ``acq_cancels``
+     - ``chp_stream_if.source`` of ``channel_t``
+     - Cancels of withdrawn narrow search requests, one cycle each (``ready`` is never low outside
+       reset)
    * - ``handoff_requests``
      - ``chp_stream_if.source`` of ``handoff_request_t``
      - Handoff jobs for the loop engine
@@ -920,7 +933,7 @@ Unit tests
 
 The tests are in ``dv/seq`` and run with ``make test``. The unit testbench drives every input of
 ``chp_seq`` itself (events, acquisition and handoff results, switches, aborts, the watched buses and
-the register window) and checks every commit, handoff request, search request and event record, and
+the register window) and checks every commit, handoff request, search request, cancel and event record, and
 the control state of every channel, against a model of the stage machine written from this document
 (``dv/seq/seq_ref_pkg.sv``). Outputs see random backpressure, the record port is ready in 70 % of
 cycles, and the DMA side drops random records that it takes, as in its soft reset. Each record is
@@ -966,11 +979,21 @@ drives random data on the idle stream, so that a field read after its transfer i
        sweep must not be acknowledged within 200 cycles, and must be acknowledged once the port runs.
    * - ``seq_search_withdrawn``
      - Narrow search requests whose channels stop waiting: a search timeout while the request is
-       held at the port, a release and a host retask while the acquisition engine runs it, an abort
-       while it is held, and a second search of a channel while its withdrawn request still runs.
-       Each withdrawn request is answered above threshold with ``AutoHandoff`` set, and the answer
-       must change no stage, send no record or handoff request and set ``ResultDropped``. A later
-       host job naming a manual channel must still hand it off.
+       held at the port behind a host job, a release and a host retask while the acquisition engine
+       runs it, an abort while it is held, and a second search of a channel while the answer of its
+       withdrawn request is still to come. Every withdrawal must send exactly one cancel, and the
+       testbench, acting as the engine, takes a cancelled request off the port at once. The next
+       request after the release must be taken and answered as usual. The answers of the retasked
+       channel and of the second search's first request come after their cancels, above threshold
+       with ``AutoHandoff`` set, and must change no stage, send no record or handoff request and set
+       ``ResultDropped``. A later host job naming a manual channel must still hand it off, with
+       ``ResultDropped`` clear.
+   * - ``seq_search_soft_reset``
+     - Two requests are dropped without an answer, as by an acquisition soft reset. The first
+       channel's search times out, and a host job's result naming it must then hand it off (cause 2)
+       without setting ``ResultDropped``. A host job's result naming the second channel while its
+       search is pending must be taken as its search result. The next request must be answered as
+       usual. Each channel must still get its cancel.
    * - ``seq_top_handoff``
      - The single-antenna core at two slices, with the acquisition result and the handoff result
        forced onto the core's idle stream ends: named result, handoff start at the start sample,
