@@ -13,6 +13,7 @@ module chp_acq
 
     chp_snapshot_if.reader snapshot,
     chp_stream_if.sink     acq_requests,
+    chp_stream_if.sink     acq_cancels,
     chp_stream_if.source   acq_results,
     chp_record_if.source   records,
     chp_csr_if.unit        csr
@@ -23,6 +24,10 @@ module chp_acq
   typedef logic [FftLog2-1:0] index_t;
 
   logic engine_rst;
+  logic flush;
+  logic datapath_rst;
+  logic offer_cancelled;
+  logic cancel_offer;
 
   settings_t host;
   settings_t active;
@@ -93,6 +98,23 @@ module chp_acq
   // The soft reset ends everything at once, the FFT included
   assign engine_rst = rst || csr.soft_reset;
 
+  // Clear the datapath of a cancelled request as the soft reset would
+  assign datapath_rst = engine_rst || flush;
+
+  // Take a cancel in every cycle. A cancel of the offered request is kept through the soft reset,
+  // which takes no request, so that the request is dropped once the reset ends.
+  assign acq_cancels.ready = !rst;
+  assign cancel_offer = acq_requests.valid && (offer_cancelled
+      || acq_cancels.valid && acq_cancels.payload == acq_requests.payload.channel);
+
+  always_ff @(posedge clk) begin
+    if (rst || acq_requests.valid && acq_requests.ready) begin
+      offer_cancelled <= 1'b0;
+    end else if (cancel_offer) begin
+      offer_cancelled <= 1'b1;
+    end
+  end
+
   chp_acq_csr #(
       .Log2Points(FftLog2),
       .CodeLength(CodeLength)
@@ -126,6 +148,10 @@ module chp_acq
       .active(active),
       .acq_requests(acq_requests),
       .acq_results(acq_results),
+      .cancel_valid(acq_cancels.valid),
+      .cancel_channel(acq_cancels.payload),
+      .cancel_offer(cancel_offer),
+      .flush(flush),
       .acquire(snapshot.acquire),
       .acquire_capture(snapshot.capture),
       .granted(snapshot.granted),
@@ -168,7 +194,7 @@ module chp_acq
       .CodeLength(CodeLength)
   ) source (
       .clk(clk),
-      .rst(engine_rst),
+      .rst(datapath_rst),
       .settings(active),
       .pass_valid(pass_valid),
       .pass(pass),
@@ -202,7 +228,7 @@ module chp_acq
       .Log2Points(FftLog2)
   ) fft (
       .clk(clk),
-      .rst(engine_rst),
+      .rst(datapath_rst),
       .inverse(fft_inverse),
       .scale(fft_scale),
       .in_valid(fft_in_valid),
@@ -222,7 +248,7 @@ module chp_acq
       .CodeLength(CodeLength)
   ) sink (
       .clk(clk),
-      .rst(engine_rst),
+      .rst(datapath_rst),
       .settings(active),
       .clear(clear),
       .refine_lag(refine_lag),
@@ -255,7 +281,7 @@ module chp_acq
       .WriteDepth(WriteDepth)
   ) spectra (
       .clk(clk),
-      .rst(engine_rst),
+      .rst(datapath_rst),
       .spectrum_write(spectrum_write),
       .spectrum_write_buffer(spectrum_write_buffer),
       .code_write(code_write),

@@ -24,11 +24,23 @@ module chp_acq_checker
     input logic hypothesis_write,
     input logic snapshot_request,
     input logic snapshot_granted,
+    input logic requests_valid,
     input logic requests_ready,
+    input logic cancel_valid,
+    input chp_pkg::channel_t cancel_channel,
+    input logic cancel_offer,
+    input logic request_running,
+    input chp_pkg::channel_t running_channel,
+    input logic engine_busy,
+    input logic answering,
+    input logic flush,
     input logic results_valid,
     input logic results_ready,
-    input logic [$bits(chp_pkg::acq_result_t)-1:0] results_payload
+    input logic [$bits(chp_pkg::acq_result_t)-1:0] results_payload,
+    input logic results_from_request
 );
+
+  localparam int unsigned CancelCycles = 4;
 
   logic checking;
   bit   reset_seen;
@@ -76,6 +88,29 @@ module chp_acq_checker
   a_requests_in_reset :
   assert property (@(posedge clk) disable iff (!checking) requests_ready |-> !soft_reset)
   else $error("%m: request taken in soft reset");
+  // Check the cancels of sequencer requests and the source of every result
+  a_cancel_ends_request :
+  assert property (@(posedge clk) disable iff (!checking || soft_reset)
+                   cancel_valid && request_running && cancel_channel == running_channel && !answering
+                   |=> !request_running ##(CancelCycles - 1) !engine_busy)
+  else $error("%m: cancelled request of channel %0d still holds the engine", cancel_channel);
+  a_cancel_spares_host_job :
+  assert property (@(posedge clk) disable iff (!checking || soft_reset)
+                   cancel_valid && engine_busy && !request_running |=> !flush)
+  else $error("%m: host job ended by a cancel");
+  a_cancelled_offer_dropped :
+  assert property (@(posedge clk) disable iff (!checking || soft_reset)
+                   requests_valid && requests_ready && cancel_offer |=> !request_running)
+  else $error("%m: cancelled request started");
+  a_offer_cancel_taken :
+  assert property (@(posedge clk) disable iff (!checking || soft_reset)
+                   requests_valid && cancel_offer |-> requests_ready)
+  else $error("%m: cancelled request left on the port");
+  a_result_source :
+  assert property (@(posedge clk) disable iff (!checking || soft_reset)
+                   results_valid |-> results_from_request == request_running)
+  else $error("%m: result source bit does not match its job");
+
   a_result_held :
   assert property (@(posedge clk) disable iff (!checking || soft_reset)
                    results_valid && !results_ready |=> results_valid
@@ -108,8 +143,18 @@ bind chp_acq chp_acq_checker #(
     .hypothesis_write(sink.hypothesis_write),
     .snapshot_request(snapshot.request),
     .snapshot_granted(snapshot.granted),
+    .requests_valid(acq_requests.valid),
     .requests_ready(acq_requests.ready),
+    .cancel_valid(acq_cancels.valid),
+    .cancel_channel(acq_cancels.payload),
+    .cancel_offer(cancel_offer),
+    .request_running(request_running),
+    .running_channel(active.channel),
+    .engine_busy(busy),
+    .answering(control.answering),
+    .flush(flush),
     .results_valid(acq_results.valid),
     .results_ready(acq_results.ready),
-    .results_payload(acq_results.payload)
+    .results_payload(acq_results.payload),
+    .results_from_request(acq_results.payload.from_request)
 );

@@ -21,6 +21,12 @@ module chp_acq_control
     chp_stream_if.sink   acq_requests,
     chp_stream_if.source acq_results,
 
+    // Cancels of sequencer requests, and the datapath reset that ends one
+    input  logic     cancel_valid,
+    input  channel_t cancel_channel,
+    input  logic     cancel_offer,
+    output logic     flush,
+
     // Snapshot ownership
     output logic            acquire,
     output logic            acquire_capture,
@@ -68,6 +74,7 @@ module chp_acq_control
 
   localparam int unsigned BlockSamples = 2 * CodeLength;
   localparam int unsigned SumWidth = 24;
+  localparam logic [1:0] FlushCycles = 2'd3;
 
   typedef enum logic [3:0] {
     StateIdle         = 4'd0,
@@ -83,7 +90,8 @@ module chp_acq_control
     StateFloor        = 4'd10,
     StateReport       = 4'd11,
     StateAnswer       = 4'd12,
-    StateRequestSetup = 4'd13
+    StateRequestSetup = 4'd13,
+    StateCancel       = 4'd14
   } state_e;
 
   state_e state;
@@ -107,6 +115,9 @@ module chp_acq_control
   logic start_search;
   logic start_request;
   logic check_failed;
+  logic cancel_running;
+  logic answering;
+  logic [1:0] flush_count;
   logic active_valid;
   acq_request_t request_payload;
 
@@ -129,8 +140,14 @@ module chp_acq_control
   assign start_search = state == StateIdle && command_search && !command_code && settings_ok
                         && code_ready;
   assign start_request = state == StateIdle && !command_code && !command_search
-                         && acq_requests.valid;
-  assign acq_requests.ready = start_request;
+                         && acq_requests.valid && !cancel_offer;
+  assign acq_requests.ready = (start_request || cancel_offer) && !rst;
+
+  // End a cancelled request before its answer is offered. An answer already being reported crosses
+  // the cancel and goes out.
+  assign answering = state == StateReport || state == StateAnswer;
+  assign cancel_running = cancel_valid && request && cancel_channel == active.channel && !answering;
+  assign flush = state == StateCancel;
   assign request_payload = acq_requests.payload;
   assign clear = start_code || start_search || start_request;
   assign active_valid = active.blocks != '0 && 32'(active.blocks) <= MaxBlocks
@@ -171,8 +188,9 @@ module chp_acq_control
   ) schedule (
       .clk(clk),
       .rst(rst),
-      .restart(state == StateIdle || state == StatePrime || state == StateCheck),
-      .restart_code(state == StateIdle),
+      .restart(state == StateIdle || state == StateCancel || state == StatePrime
+               || state == StateCheck),
+      .restart_code(state == StateIdle || state == StateCancel),
       .code_running(state == StateCode),
       .search_running(state == StateRun),
       .refining(refining),
@@ -220,6 +238,7 @@ module chp_acq_control
       divisor <= '0;
       ratio <= '0;
       floor_mean <= '0;
+      flush_count <= '0;
       result_write <= 1'b0;
       acq_results.valid <= 1'b0;
       jobs <= '0;
@@ -431,8 +450,28 @@ module chp_acq_control
           end
         end
 
+        // Hold the datapath in reset while the last snapshot reads of the request land
+        StateCancel: begin
+          flush_count <= flush_count - 1'b1;
+          if (flush_count == 2'd1) begin
+            state <= StateIdle;
+          end
+        end
+
         default: state <= StateIdle;
       endcase
+
+      // Drop a cancelled request and its snapshot
+      if (cancel_running) begin
+        state <= StateCancel;
+        flush_count <= FlushCycles;
+        request <= 1'b0;
+        code_pending <= 1'b0;
+        acquire <= 1'b0;
+        acquire_capture <= 1'b0;
+        fetch_start <= 1'b0;
+        divide_start <= 1'b0;
+      end
     end
   end
 
@@ -441,7 +480,7 @@ module chp_acq_control
       .DivisorWidth (32)
   ) divider (
       .clk(clk),
-      .rst(rst),
+      .rst(rst || flush),
       .start(divide_start),
       .dividend(dividend),
       .divisor(divisor),
@@ -459,6 +498,7 @@ module chp_acq_control
       .refining(refining),
       .active_record(active.record),
       .active_named(active.named),
+      .active_request(request),
       .active_channel(active.channel),
       .cycles(cycles),
       .jobs(jobs[15:0]),

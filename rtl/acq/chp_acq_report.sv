@@ -13,6 +13,7 @@ module chp_acq_report
     input logic            refining,
     input logic            active_record,
     input logic            active_named,
+    input logic            active_request,
     input channel_t        active_channel,
     input logic     [31:0] cycles,
     input logic     [15:0] jobs,
@@ -75,6 +76,7 @@ module chp_acq_report
   always_ff @(posedge clk) begin
     if (report) begin
       answer <= '{
+          from_request: active_request,
           named_channel: active_named,
           channel: active_channel,
           snapshot_time: snapshot_time,
@@ -109,7 +111,7 @@ module chp_acq_report
     first_record.header.record_type = RecordAcquisition;
     first_record.header.channel = active_named ? 8'(active_channel) : 8'hFF;
     first_record.header.sequence_num = jobs + 1'b1;
-    first_record.header.flags = {13'd0, refining, active_named, 1'b0};
+    first_record.header.flags = {12'd0, active_request, refining, active_named, 1'b0};
     first_record.time_stamp = snapshot_time;
     first_record.payload[0] = {result.peaks[1].power, result.peaks[0].power};
     first_record.payload[1] = {result.peaks[3].power, result.peaks[2].power};

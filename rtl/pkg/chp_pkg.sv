@@ -408,6 +408,8 @@ package chp_pkg;
   localparam int unsigned LagWidth = 14;
 
   typedef struct packed {
+    // Set for the answer to a sequencer request, clear for a host job
+    logic from_request;
     logic named_channel;
     channel_t channel;
     rx_time_t snapshot_time;

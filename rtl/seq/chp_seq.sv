@@ -14,6 +14,7 @@ module chp_seq
     chp_stream_if.sink   loop_events,
     chp_stream_if.sink   acq_results,
     chp_stream_if.source acq_requests,
+    chp_stream_if.source acq_cancels,
     chp_stream_if.source handoff_requests,
     chp_stream_if.sink   handoff_results,
 
@@ -145,6 +146,7 @@ module chp_seq
       .idu_events(idu_events),
       .loop_events(loop_events),
       .acq_results(acq_results),
+      .acq_cancels(acq_cancels),
       .handoff_results(handoff_results),
       .ctrl(ctrl),
       .anchor_enable(anchor_enable),
@@ -169,6 +171,7 @@ module chp_seq
       .commit_channel(commit_channel),
       .handoff_busy(handoff_busy),
       .search_busy(search_busy),
+      .search_ready(acq_requests.ready),
       .task_channel(task_channel),
       .current(current),
       .next(next),

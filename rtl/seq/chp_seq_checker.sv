@@ -19,6 +19,7 @@ module chp_seq_checker
     input record_t          record,
     input logic             result_valid,
     input logic             result_named,
+    input logic             result_from_request,
     input channel_t         result_channel,
     input logic             built_valid,
     input channel_t         built_channel,
@@ -32,6 +33,9 @@ module chp_seq_checker
     input logic             done_valid,
     input logic             abort_valid,
     input logic             abort_ack_valid,
+    input logic             cancel_valid,
+    input logic             cancel_ready,
+    input channel_t         cancel_channel,
     input logic             engine_busy,
     input logic             engine_ready
 );
@@ -61,8 +65,9 @@ module chp_seq_checker
   end
 
   // Shadow the narrow search request from the ports. A request is withdrawn by every record of its
-  // channel built with the search pending bit clear, and the next result taken belongs to it. The
-  // records are watched where they are built, because the record queue delays them at the port.
+  // channel built with the search pending bit clear, and the next result taken from a request is its
+  // answer. The records are watched where they are built, because the record queue delays them at
+  // the port.
   logic search_offer_withdrawn;
   logic search_running;
   channel_t search_running_channel;
@@ -71,6 +76,8 @@ module chp_seq_checker
   channel_t withdrawn_channel;
   logic handoff_valid_last;
   logic record_leaves;
+  logic cancel_expected;
+  channel_t cancel_expected_channel;
 
   assign record_leaves = built_valid && !built_search_pending;
 
@@ -83,8 +90,14 @@ module chp_seq_checker
       withdrawn_window <= '0;
       withdrawn_channel <= '0;
       handoff_valid_last <= 1'b0;
+      cancel_expected <= 1'b0;
+      cancel_expected_channel <= '0;
     end else begin
       handoff_valid_last <= handoff_valid;
+      cancel_expected <= record_leaves && (search_valid && !search_offer_withdrawn
+          && built_channel == search.channel || search_running && !search_running_withdrawn
+          && built_channel == search_running_channel);
+      cancel_expected_channel <= built_channel;
       if (!search_valid || search_ready) begin
         search_offer_withdrawn <= 1'b0;
       end else if (record_leaves && built_channel == search.channel) begin
@@ -94,15 +107,16 @@ module chp_seq_checker
         search_running_withdrawn <= 1'b1;
       end
       if (withdrawn_window != '0) withdrawn_window <= withdrawn_window - 1'b1;
-      if (result_valid && result_ready) begin
+      if (result_valid && result_ready && result_from_request) begin
         search_running <= 1'b0;
-        if (result_named && search_running && search_running_withdrawn
-            && result_channel == search_running_channel) begin
+        if (!(result_named && search_running && !search_running_withdrawn
+            && result_channel == search_running_channel)) begin
           withdrawn_window  <= ResultTaskCycles;
           withdrawn_channel <= result_channel;
         end
       end
-      if (search_valid && search_ready) begin
+      // A request taken with its cancel is dropped by the engine and never runs
+      if (search_valid && search_ready && !(cancel_valid && cancel_channel == search.channel)) begin
         search_running <= 1'b1;
         search_running_channel <= search.channel;
         search_running_withdrawn <= search_offer_withdrawn
@@ -117,6 +131,21 @@ module chp_seq_checker
     withdrawn_window != '0 |-> !(built_valid && built_channel == withdrawn_channel)
       && !(handoff_valid && !handoff_valid_last))
   else $error("%m: result of a withdrawn search request changed channel %0d", withdrawn_channel);
+
+  // Check that a withdrawn request held at the port or by the engine is cancelled in the next cycle,
+  // and that no other cancel is sent
+  a_cancel_sent :
+  assert property (@(posedge clk) disable iff (rst)
+    cancel_expected |-> cancel_valid && cancel_channel == cancel_expected_channel)
+  else $error("%m: withdrawn search request of channel %0d not cancelled", cancel_expected_channel);
+
+  a_cancel_has_request :
+  assert property (@(posedge clk) disable iff (rst) cancel_valid |-> cancel_expected)
+  else $error("%m: cancel of channel %0d without a withdrawn request", cancel_channel);
+
+  a_cancel_taken :
+  assert property (@(posedge clk) disable iff (rst) cancel_valid |-> cancel_ready)
+  else $error("%m: cancel of channel %0d not taken", cancel_channel);
 
   // Check the handshakes of the outputs
   a_commit_stable :
@@ -150,7 +179,7 @@ module chp_seq_checker
   // Check that nothing moves in reset once the reset has reached the flops
   a_no_transfer_in_reset :
   assert property (@(posedge clk) rst && reset_flopped |-> !idu_event_ready && !loop_event_ready && !result_ready && !handoff_result_ready &&
-      !commit_valid && !handoff_valid && !search_valid && !record_valid)
+      !commit_valid && !handoff_valid && !search_valid && !record_valid && !cancel_valid)
   else $error("%m: a port moves during reset");
 
   // Check the unit control answers
@@ -213,6 +242,7 @@ bind chp_seq chp_seq_checker seq_checker (
     .record(event_records.record),
     .result_valid(acq_results.valid),
     .result_named(acq_results.payload.named_channel),
+    .result_from_request(acq_results.payload.from_request),
     .result_channel(acq_results.payload.channel),
     // Records as they are built, ahead of the record queue
     .built_valid(record_now),
@@ -227,6 +257,9 @@ bind chp_seq chp_seq_checker seq_checker (
     .done_valid(ctrl.done_valid),
     .abort_valid(ctrl.abort_valid),
     .abort_ack_valid(ctrl.abort_ack_valid),
+    .cancel_valid(acq_cancels.valid),
+    .cancel_ready(acq_cancels.ready),
+    .cancel_channel(acq_cancels.payload),
     .engine_busy(engine.busy),
     .engine_ready(engine.init_done)
 );

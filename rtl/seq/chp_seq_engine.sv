@@ -19,10 +19,11 @@ module chp_seq_engine
     output logic           command_take,
 
     // Inputs and requests
-    chp_stream_if.sink idu_events,
-    chp_stream_if.sink loop_events,
-    chp_stream_if.sink acq_results,
-    chp_stream_if.sink handoff_results,
+    chp_stream_if.sink   idu_events,
+    chp_stream_if.sink   loop_events,
+    chp_stream_if.sink   acq_results,
+    chp_stream_if.source acq_cancels,
+    chp_stream_if.sink   handoff_results,
 
     // Switches and aborts
     chp_unit_ctrl_if.unit ctrl,
@@ -52,6 +53,7 @@ module chp_seq_engine
     input channel_t commit_channel,
     input logic     handoff_busy,
     input logic     search_busy,
+    input logic     search_ready,
 
     // Decisions for the output registers
     output channel_t       task_channel,
@@ -182,7 +184,6 @@ module chp_seq_engine
   logic above_threshold;
 
   // Narrow search request offered and taken, withdrawn once its channel stops waiting
-  logic search_busy_last;
   logic search_taken;
   channel_t search_offer_channel;
   logic search_offer_withdrawn;
@@ -191,6 +192,8 @@ module chp_seq_engine
   logic search_running_withdrawn;
   logic search_left;
   logic result_withdrawn;
+  logic cancel_offered;
+  logic cancel_running;
 
   assign commit_blocked = commit_busy ? (NumChannels'(1) << commit_channel) : '0;
 
@@ -495,13 +498,30 @@ module chp_seq_engine
 
   assign lost = |(settings.loss_mask & ~current.locks);
 
-  // Follow the search request through the engine, which answers it before it takes another
-  assign search_taken = search_busy_last && !search_busy;
+  // Follow the search request through the engine, which answers it before it takes another. A
+  // request taken together with its own cancel is dropped by the engine and never runs.
+  assign search_taken = search_busy && search_ready
+      && !(acq_cancels.valid && acq_cancels.payload == search_offer_channel);
   assign search_left = compute && task_channel_ok && !next.search_pending;
+
+  // Cancel a withdrawn request that is offered or running, once
+  assign cancel_offered = search_busy && !search_offer_withdrawn
+      && task_channel == search_offer_channel;
+  assign cancel_running = search_running && !search_running_withdrawn
+      && task_channel == search_running_channel;
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      search_busy_last <= 1'b0;
+      acq_cancels.valid   <= 1'b0;
+      acq_cancels.payload <= '0;
+    end else begin
+      acq_cancels.valid <= search_left && (cancel_offered || cancel_running);
+      if (search_left) acq_cancels.payload <= task_channel;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
       search_offer_channel <= '0;
       search_offer_withdrawn <= 1'b0;
       search_running <= 1'b0;
@@ -509,7 +529,6 @@ module chp_seq_engine
       search_running_withdrawn <= 1'b0;
       result_withdrawn <= 1'b0;
     end else begin
-      search_busy_last <= search_busy;
       if (send_search) begin
         search_offer_channel   <= task_channel;
         search_offer_withdrawn <= 1'b0;
@@ -520,11 +539,13 @@ module chp_seq_engine
         search_running_withdrawn <= 1'b1;
       end
 
-      // Classify each result as it is taken, which also ends the request
+      // Classify each result as it is taken by its source. The answer to a request is dropped
+      // unless it names the channel of the request taken last and still waited for.
       if (take_result) begin
-        result_withdrawn <= acq_results.payload.named_channel && search_running
-            && search_running_withdrawn && acq_results.payload.channel == search_running_channel;
-        search_running <= 1'b0;
+        result_withdrawn <= acq_results.payload.from_request && !(search_running
+            && !search_running_withdrawn && acq_results.payload.named_channel
+            && acq_results.payload.channel == search_running_channel);
+        if (acq_results.payload.from_request) search_running <= 1'b0;
       end
       if (search_taken) begin
         search_running <= 1'b1;

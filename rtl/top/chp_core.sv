@@ -103,6 +103,7 @@ module chp_core
   chp_stream_if #(.payload_t(event_t)) loop_events ();
   chp_stream_if #(.payload_t(acq_result_t)) acq_results ();
   chp_stream_if #(.payload_t(acq_request_t)) acq_requests ();
+  chp_stream_if #(.payload_t(channel_t)) acq_cancels ();
   chp_stream_if #(.payload_t(handoff_request_t)) handoff_requests ();
   chp_stream_if #(.payload_t(handoff_result_t)) handoff_results ();
   chp_stream_if #(.payload_t(symbol_t)) symbols ();
@@ -246,6 +247,7 @@ module chp_core
       .loop_events(loop_events),
       .acq_results(acq_results),
       .acq_requests(acq_requests),
+      .acq_cancels(acq_cancels),
       .handoff_requests(handoff_requests),
       .handoff_results(handoff_results),
       .commits(seq_commits),
@@ -278,6 +280,7 @@ module chp_core
       .rst(rst),
       .snapshot(snapshot_port),
       .acq_requests(acq_requests),
+      .acq_cancels(acq_cancels),
       .acq_results(acq_results),
       .records(acquisition_records),
       .csr(acq_csr)
