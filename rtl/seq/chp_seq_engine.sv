@@ -620,7 +620,8 @@ module chp_seq_engine
           & ~(clear_commit || send_commit ? task_select : '0);
       handoff_due <= (handoff_due & ~(clear_requests ? task_select : '0)
           | (mark_handoff ? task_select : '0)) & ~(send_handoff_anchor ? task_select : '0);
-      search_due <= (search_due & ~(clear_requests ? task_select : '0)
+      // Drop a due search request once its channel stops waiting, a search result included
+      search_due <= (search_due & ~(clear_requests || search_left ? task_select : '0)
           | (mark_search ? task_select : '0)) & ~(send_search ? task_select : '0);
       start_pending <= (start_pending & ~switch_select
           | (send_commit && current.start_due ? task_select : '0))
