@@ -830,7 +830,7 @@ The unit is synthesized alone at full size (48 channels) with ``make synth_unit 
 which runs the synthesis of ``make synth`` and counts standard cells without the SRAM macros. The
 budget is the plan's.
 
-.. list-table:: Parts of ``chp_seq`` at full size, this version
+.. list-table:: Parts of ``chp_seq`` at full size, before the cancel of narrow search requests
    :header-rows: 1
 
    * - Part
@@ -903,7 +903,7 @@ event record port, and about 50 more drive the constant bits of the commit port.
      - 15,001
      - 2,109
      - 10
-   * - Abort acknowledge on an empty queue (this version)
+   * - Abort acknowledge on an empty queue
      - 14,915
      - 2,102
      - 10
@@ -912,7 +912,10 @@ The output registers gave 2,871 and 2,764 cells in two runs of the same RTL, so 
 about 100 cells from run to run, and the margin of 85 cells is inside that range. The record queue
 takes three 1P 64x64 macros, because a queue of records in flops would cost more cells than the
 whole budget leaves. The first two rows were measured on an earlier tree, and the others on this
-release's tree, with the reset ``SeqStartLead`` of 65 ms.
+release's tree, with the reset ``SeqStartLead`` of 65 ms. The cancel of withdrawn narrow search
+requests came after these runs and has not been synthesized. It adds a cancel register of 7 flops,
+three channel compares and a wider clear of the due search flags, so the margin under the budget
+must be measured again.
 
 Reset
 -----
@@ -956,7 +959,10 @@ drives random data on the idle stream, so that a field read after its transfer i
        the first and second cycle of a task that sends a record, and a switch that delays the anchor
        write of a dump. The second test holds the outputs ready 15 % of the time.
    * - ``seq_random``, ``seq_random_second_seed``
-     - 1,500 random inputs on 16 channels
+     - 1,500 random inputs on 16 channels. The testbench takes one narrow search request at a time,
+       as the acquisition engine does, and answers some of them. Every cancel must name a request
+       that is offered or running for a channel that no longer waits, and after every input no
+       such request may be left on the port or in the engine.
    * - ``seq_gain_sets``
      - Every stage register and tracking step names a different gain set, and a channel goes from a
        host handoff through pull-in, NH20 search, tracking steps 0 to 3 and a lock loss to a release.

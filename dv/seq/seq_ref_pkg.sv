@@ -108,6 +108,9 @@ package seq_ref_pkg;
     bit commit_due;
     bit handoff_due;
     bit search_due;
+    // A due request dropped here that the unit may already have offered, because the unit steps the
+    // channels one by one and sends a due request between two steps
+    bit search_dropped;
     bit anchor_time_valid;
     bit anchor_freq_valid;
     rx_time_t anchor_time = '0;
@@ -177,6 +180,10 @@ package seq_ref_pkg;
       r.task_num = ch.task_num;
       r.after_abort = ch.after_abort;
       records.push_back(r);
+      if (!ch.search_pending && ch.search_due) begin
+        ch.search_due = 0;
+        ch.search_dropped = 1;
+      end
       if (!ch.search_pending && search_offered == c) search_offer_withdrawn = 1;
       if (!ch.search_pending && search_running == c) search_running_withdrawn = 1;
     endfunction
@@ -193,6 +200,7 @@ package seq_ref_pkg;
       ch.loss_count = 0;
       ch.search_pending = 0;
       ch.handoff_due = 0;
+      if (ch.search_due) ch.search_dropped = 1;
       ch.search_due = 0;
       ch.commit_due = 1;
       note(c, old_stage, cause);
@@ -211,6 +219,7 @@ package seq_ref_pkg;
       ch.timer = 0;
       ch.search_pending = 0;
       ch.handoff_due = 0;
+      if (ch.search_due) ch.search_dropped = 1;
       ch.search_due = 0;
       if (commit) ch.commit_due = 1;
       note(c, old_stage, cause);
@@ -249,6 +258,7 @@ package seq_ref_pkg;
         return 0;
       end
       channels[c].handoff_due = 0;
+      if (channels[c].search_due) channels[c].search_dropped = 1;
       channels[c].search_due  = 0;
       begin_handoff(c, CauseHostHandoff, 1);
       return 1;
@@ -262,14 +272,22 @@ package seq_ref_pkg;
       end
     endfunction
 
+    // A result from a request answers the request taken last if it names its channel and the
+    // channel still waits, and is dropped otherwise. A host job's result goes to the stage table.
     function bit acq_result(acq_result_t r);
       int c = r.channel;
-      bit withdrawn = r.named_channel && search_running == c && search_running_withdrawn;
+      bit answer = r.named_channel && search_running == c && !search_running_withdrawn;
       held = r;
       held_valid = 1;
-      search_running = -1;
+      if (r.from_request) begin
+        search_running = -1;
+        if (!answer) begin
+          result_drops++;
+          return 0;
+        end
+      end
       if (!r.named_channel) return 0;
-      if (c >= NumChannels || withdrawn) begin
+      if (c >= NumChannels) begin
         result_drops++;
         return 0;
       end
@@ -375,6 +393,7 @@ package seq_ref_pkg;
       seq_channel ch = channels[c];
       ch.commit_due  = 0;
       ch.handoff_due = 0;
+      if (ch.search_due) ch.search_dropped = 1;
       ch.search_due  = 0;
       if (controlled(c)) begin
         ch.manual_wait = 2;
@@ -474,6 +493,7 @@ package seq_ref_pkg;
               ch.search_pending = 1;
               ch.timer = settings.timeout(settings.search_timeout);
               ch.search_due = 1;
+              ch.search_dropped = 0;
               note(c, StageLoss, CauseNarrowSearch);
             end else begin
               go_manual(c, CauseGivenUp, 1);
@@ -592,9 +612,11 @@ package seq_ref_pkg;
       return request;
     endfunction
 
-    function void search_taken();
-      search_running = search_offered;
-      search_running_withdrawn = search_offer_withdrawn;
+    function void search_taken(bit dropped);
+      if (!dropped) begin
+        search_running = search_offered;
+        search_running_withdrawn = search_offer_withdrawn;
+      end
       search_offered = -1;
     endfunction
   endclass

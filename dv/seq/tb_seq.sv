@@ -19,6 +19,11 @@ module tb_seq
   // Hold search requests at the port, as while the acquisition engine runs another job
   bit hold_search = 0;
   bit search_offered = 0;
+  // Channel of the request that the modelled engine runs, -1 for none
+  int engine_channel = -1;
+  // Channel of a request that the engine dropped in its soft reset, whose cancel it ignores
+  int engine_dropped = -1;
+  int unsigned cancels_seen = 0;
   acq_request_t search_expected;
   bit trace;
 
@@ -31,6 +36,7 @@ module tb_seq
   chp_stream_if #(.payload_t(event_t)) loop_events ();
   chp_stream_if #(.payload_t(acq_result_t)) acq_results ();
   chp_stream_if #(.payload_t(acq_request_t)) acq_requests ();
+  chp_stream_if #(.payload_t(channel_t)) acq_cancels ();
   chp_stream_if #(.payload_t(handoff_request_t)) handoff_requests ();
   chp_stream_if #(.payload_t(handoff_result_t)) handoff_results ();
   chp_stream_if #(.payload_t(seq_commit_t)) commits ();
@@ -51,6 +57,7 @@ module tb_seq
       .loop_events(loop_events),
       .acq_results(acq_results),
       .acq_requests(acq_requests),
+      .acq_cancels(acq_cancels),
       .handoff_requests(handoff_requests),
       .handoff_results(handoff_results),
       .commits(commits),
@@ -106,11 +113,18 @@ module tb_seq
 
   // Output backpressure, and record drops as of a DMA in soft reset, which takes and drops
   bit record_take;
+  bit search_ready_random;
+
+  // Take every cancel, and take a cancelled request off the port at once, as the engine does. Take
+  // no other request while the modelled engine runs one.
+  assign acq_cancels.ready = 1'b1;
+  assign acq_requests.ready = search_ready_random || acq_cancels.valid && acq_requests.valid
+      && acq_cancels.payload == acq_requests.payload.channel;
 
   always @(negedge clk) begin
     commits.ready <= $urandom_range(99) < ready_percent;
     handoff_requests.ready <= $urandom_range(99) < ready_percent;
-    acq_requests.ready <= !hold_search && $urandom_range(99) < ready_percent;
+    search_ready_random <= !hold_search && engine_channel < 0 && $urandom_range(99) < ready_percent;
     record_take = $urandom_range(99) < record_ready_percent;
     records.ready <= record_take;
     records.dropped <= records.valid && record_take && $urandom_range(99) < drop_percent;
@@ -375,17 +389,53 @@ module tb_seq
       c = acq_requests.payload.channel;
       checks++;
       search_offered = 1;
-      if (!model.channels[c].search_due) begin
+      if (!model.channels[c].search_due && model.channels[c].search_dropped) begin
+        // Offered before the unit saw the channel stop waiting, so it must be cancelled
+        model.channels[c].search_dropped = 0;
+        void'(model.search_request(c));
+        model.search_offer_withdrawn = 1;
+        search_expected = acq_requests.payload;
+        if (trace) $display("[%0d] request of channel %0d offered as it was dropped", cycle, c);
+      end else if (!model.channels[c].search_due) begin
         fail($sformatf("search request for channel %0d not expected", c));
         search_expected = acq_requests.payload;
       end else begin
         search_expected = model.search_request(c);
       end
     end
+    if (rst) begin
+      engine_channel = -1;
+      engine_dropped = -1;
+      cancels_seen = 0;
+    end else if (acq_cancels.valid) begin
+      int c;
+      c = int'(acq_cancels.payload);
+      checks++;
+      cancels_seen++;
+      if (engine_dropped == c) begin
+        engine_dropped = -1;
+      end else if (!(acq_requests.valid && acq_requests.payload.channel == acq_cancels.payload)
+          && engine_channel != c) begin
+        fail($sformatf("cancel of channel %0d, whose request is neither offered nor running", c));
+      end else if (c < NumChannels && model.channels[c].search_pending) begin
+        fail($sformatf("cancel of channel %0d, whose search is still pending", c));
+      end
+      if (engine_channel == c) begin
+        engine_channel = -1;
+        $display("[%0d] engine ends the cancelled request of channel %0d", cycle, acq_cancels.payload);
+      end
+    end
     if (!rst && acq_requests.valid && acq_requests.ready) begin
       checks++;
       search_offered = 0;
-      model.search_taken();
+      model.search_taken(acq_cancels.valid && acq_cancels.payload == acq_requests.payload.channel);
+      if (acq_cancels.valid && acq_cancels.payload == acq_requests.payload.channel) begin
+        $display("[%0d] cancelled request of channel %0d taken off the port", cycle,
+                 acq_cancels.payload);
+      end else begin
+        engine_channel = acq_requests.payload.channel;
+        if (trace) $display("[%0d] engine takes the request of channel %0d", cycle, engine_channel);
+      end
       if (acq_requests.payload !== search_expected) begin
         fail($sformatf("search request: %h, expected %h", acq_requests.payload, search_expected));
       end
@@ -467,9 +517,10 @@ module tb_seq
       @(negedge clk);
       waited++;
       if (dut.engine.busy || dut.engine.sweep_active || dut.engine.sweep_backlog != 0
-          || dut.engine.commit_due != 0 || dut.engine.handoff_due != 0 || dut.engine.search_due != 0
+          || dut.engine.commit_due != 0 || dut.engine.handoff_due != 0
+          || dut.engine.search_due != 0 && !acq_requests.valid
           || dut.engine.abort_request != 0 || dut.engine.retask_request != 0 || commits.valid
-          || handoff_requests.valid || (acq_requests.valid && !hold_search)
+          || handoff_requests.valid || (acq_requests.valid && !hold_search && engine_channel < 0)
           || !dut.engine.init_done
           || settle_records && (records.valid || dut.records.stored != 0
           || dut.records.abort_holding)) begin
@@ -498,9 +549,10 @@ module tb_seq
   endtask
 
   // Stimulus helpers that also drive the model
-  function automatic acq_result_t make_result(bit named, int c, bit found);
+  function automatic acq_result_t make_result(bit named, int c, bit found, bit from_request = 0);
     acq_result_t r;
     r = '0;
+    r.from_request = from_request;
     r.named_channel = named;
     r.channel = channel_t'(c);
     r.snapshot_time = now - 64'd10000;
@@ -515,9 +567,14 @@ module tb_seq
     return r;
   endfunction
 
+  // An answer frees the modelled engine only once it is taken, because the engine takes no request
+  // while its answer waits
   task automatic result_in(acq_result_t r);
+    bit answers_engine;
+    answers_engine = r.from_request && engine_channel == int'(r.channel);
     if (model.acq_result(r)) handoff_expect.push_back(model.handoff_from_held(r.channel, now));
     push_result(r);
+    if (answers_engine) engine_channel = -1;
     settle();
   endtask
 
@@ -956,7 +1013,7 @@ module tb_seq
     end
   endtask
 
-  // Deliver the result of a withdrawn request, which must change nothing
+  // Deliver the answer of a withdrawn request as if it crossed the cancel, which must change nothing
   task automatic withdrawn_result(int c);
     int handoffs;
     int stage;
@@ -967,7 +1024,7 @@ module tb_seq
       fail($sformatf("search request of channel %0d not running withdrawn", c));
     end
     csr_write(SeqStatus, 32'hFFFF_FFFF);
-    result_in(make_result(1, c, 1));
+    result_in(make_result(1, c, 1, 1));
     expect_stage(c, stage);
     checks++;
     if (handoff_seen.size() != handoffs)
@@ -976,50 +1033,80 @@ module tb_seq
     $display("[%0d] channel %0d: withdrawn search result dropped", cycle, c);
   endtask
 
+  // Check that one cancel was sent for a withdrawn request and that neither the port nor the
+  // modelled engine still holds it
+  task automatic expect_cancelled(int c, int unsigned cancels_before, bit after_drop = 0);
+    settle();
+    checks++;
+    if (cancels_seen != cancels_before + 1) begin
+      fail($sformatf("%0d cancels for channel %0d, expected 1", cancels_seen - cancels_before, c));
+    end
+    checks++;
+    if (acq_requests.valid && acq_requests.payload.channel == channel_t'(c) || engine_channel == c)
+    begin
+      fail($sformatf("withdrawn search request of channel %0d still holds the engine", c));
+    end
+    $display("[%0d] channel %0d: withdrawn search request cancelled%s", cycle, c,
+             after_drop ? " after the engine had dropped it" : "");
+  endtask
+
   // Narrow searches whose channels stop waiting while the request waits at the port or runs
   task automatic run_search_withdrawn();
+    int unsigned cancels;
     program_short();
     csr_write(SeqControl, 1);
     model.settings.auto_handoff = 1;
     drop_percent = 0;
     result_in(make_result(0, 0, 1));
 
-    // Search timeout while the request waits behind another job
+    // Search timeout while the request waits behind a host job
     to_search(5, 1);
+    cancels = cancels_seen;
     tick(6);
     expect_stage(5, StageManual);
     expect_record(5, CauseSearchFailed, 0, 0);
+    expect_cancelled(5, cancels);
     hold_search = 0;
     settle();
-    withdrawn_result(5);
-    expect_record(5, CauseSearchFailed, 0, 0);
 
-    // Release and host retask while the engine runs the request
+    // Release while the engine runs the request, and the next request runs and is answered
     to_search(6, 0);
+    cancels = cancels_seen;
     host_release(6);
     expect_stage(6, StageManual);
-    withdrawn_result(6);
     expect_record(6, CauseRelease, 0, 0);
+    expect_cancelled(6, cancels);
+    to_search(7, 0);
+    result_in(make_result(1, 7, 1, 1));
+    expect_stage(7, StageHandoff);
+    expect_record(7, CauseSearchResult, 0, 0);
+
+    // Host retask while the engine runs the request, whose answer crosses the cancel
     to_search(9, 0);
+    cancels = cancels_seen;
     send_switch(9, 1);
     expect_stage(9, StageManual);
-    withdrawn_result(9);
     expect_record(9, CauseHostRetask, int'(model.channels[9].task_num), 0);
+    expect_cancelled(9, cancels);
+    withdrawn_result(9);
 
     // Abort while the request waits at the port
     to_search(8, 1);
+    cancels = cancels_seen;
     send_abort(8);
     settle();
     expect_stage(8, StageManual);
+    expect_cancelled(8, cancels);
     hold_search = 0;
     settle();
-    withdrawn_result(8);
     tick(2);
 
-    // A second search of the channel while the withdrawn one still runs
+    // A second search of the channel while the answer of the first crosses the cancel
     to_search(10, 0);
+    cancels = cancels_seen;
     tick(6);
     expect_stage(10, StageManual);
+    expect_cancelled(10, cancels);
     hold_search = 1;
     host_handoff(10);
     tick(4);
@@ -1029,16 +1116,81 @@ module tb_seq
     if (!model.channels[10].search_pending) fail("second search of channel 10 ended by the first");
     hold_search = 0;
     settle();
-    result_in(make_result(1, 10, 1));
+    result_in(make_result(1, 10, 1, 1));
     expect_stage(10, StageHandoff);
     expect_record(10, CauseSearchResult, 0, 0);
 
     // A host job that names a manual channel still hands it off
+    csr_write(SeqStatus, 32'hFFFF_FFFF);
     result_in(make_result(1, 6, 1));
     expect_stage(6, StageHandoff);
     expect_record(6, CauseNamedResult, 0, 0);
+    csr_expect(SeqStatus, 0);
     tick(4);
   endtask
+
+  // Requests that an acquisition soft reset dropped without an answer, followed by host jobs that
+  // name their channels
+  task automatic run_search_soft_reset();
+    int unsigned cancels;
+    program_short();
+    csr_write(SeqControl, 1);
+    model.settings.auto_handoff = 1;
+    drop_percent = 0;
+    result_in(make_result(0, 0, 1));
+
+    // The request of channel 12 is dropped, its search times out, and a host job names it
+    to_search(12, 0);
+    engine_dropped = engine_channel;
+    engine_channel = -1;
+    $display("[%0d] soft reset drops the request of channel 12", cycle);
+    cancels = cancels_seen;
+    tick(6);
+    expect_stage(12, StageManual);
+    expect_record(12, CauseSearchFailed, 0, 0);
+    expect_cancelled(12, cancels, 1);
+    csr_write(SeqStatus, 32'hFFFF_FFFF);
+    result_in(make_result(1, 12, 1));
+    expect_stage(12, StageHandoff);
+    expect_record(12, CauseNamedResult, 0, 0);
+    csr_expect(SeqStatus, 0);
+    host_release(12);
+    expect_record(12, CauseRelease, 0, 0);
+
+    // The request of channel 13 is dropped, and a host job that names it is its search result
+    to_search(13, 0);
+    engine_dropped = engine_channel;
+    engine_channel = -1;
+    $display("[%0d] soft reset drops the request of channel 13", cycle);
+    cancels = cancels_seen;
+    result_in(make_result(1, 13, 1));
+    expect_stage(13, StageHandoff);
+    expect_record(13, CauseSearchResult, 0, 0);
+    expect_cancelled(13, cancels, 1);
+    csr_expect(SeqStatus, 0);
+    host_release(13);
+    expect_record(13, CauseRelease, 0, 0);
+
+    // The next request is answered as usual
+    to_search(14, 0);
+    result_in(make_result(1, 14, 0, 1));
+    expect_stage(14, StageManual);
+    expect_record(14, CauseSearchFailed, 0, 0);
+    csr_expect(SeqStatus, 0);
+    tick(4);
+  endtask
+
+  // Check that no request of a channel that stopped waiting is left on the port or in the engine
+  function automatic void check_no_stale_request();
+    checks++;
+    if (acq_requests.valid && !model.channels[acq_requests.payload.channel].search_pending) begin
+      fail($sformatf("withdrawn search request of channel %0d left on the port",
+                     acq_requests.payload.channel));
+    end
+    if (engine_channel >= 0 && !model.channels[engine_channel].search_pending) begin
+      fail($sformatf("withdrawn search request of channel %0d left in the engine", engine_channel));
+    end
+  endfunction
 
   // Random actions on a few channels at once
   task automatic run_random(int unsigned steps);
@@ -1053,15 +1205,20 @@ module tb_seq
       if (n % 200 == 0)
         $display("[%0d] random step %0d of %0d, %0d checks", cycle, n, steps, checks);
       if (trace) begin
-        $display("[%0d] step %0d: action %0d on channel %0d in stage %0d", cycle, n, action, c,
-                 ch.stage);
+        $display("[%0d] step %0d: action %0d on channel %0d in stage %0d, engine runs %0d", cycle,
+                 n, action, c, ch.stage, engine_channel);
       end
       if (action < 20) begin
         tick(1);
       end else if (action < 25) begin
         host_handoff(c);
       end else if (action < 28) begin
-        result_in(make_result(1, c, $urandom_range(0, 3) != 0));
+        // Answer the request that the engine runs, or send a host job's result
+        if (engine_channel >= 0 && $urandom_range(0, 1) == 0) begin
+          result_in(make_result(1, engine_channel, $urandom_range(0, 3) != 0, 1));
+        end else begin
+          result_in(make_result(1, c, $urandom_range(0, 3) != 0));
+        end
       end else if (action < 40) begin
         if (ch.stage == StageHandoff) answer_handoff(c, $urandom_range(0, 9) == 0);
         else tick(1);
@@ -1094,8 +1251,16 @@ module tb_seq
       end else begin
         event_in(c, EventDumpOverrun, 32'd0);
       end
+      check_no_stale_request();
     end
     tick(20);
+
+    // Answer what the engine still runs, so that every due request is sent
+    for (int n = 0; n < 100 && (engine_channel >= 0 || acq_requests.valid); n++) begin
+      if (engine_channel >= 0) result_in(make_result(1, engine_channel, 0, 1));
+      else tick(1);
+    end
+    check_no_stale_request();
   endtask
 
   // Lock flags of channel 3 as last written to its state word
@@ -1299,6 +1464,7 @@ module tb_seq
       "after_abort": run_after_abort();
       "record_burst": run_record_burst();
       "search_withdrawn": run_search_withdrawn();
+      "search_soft_reset": run_search_soft_reset();
       default: fail({"unknown test ", test_name});
     endcase
     settle();
@@ -1316,6 +1482,7 @@ module tb_seq
     checks++;
     if (handoff_expect.size() != 0)
       fail($sformatf("%0d handoff requests never sent", handoff_expect.size()));
+    check_no_stale_request();
     for (int c = 0; c < NumChannels; c++) begin
       checks++;
       if (model.channels[c].commit_due || model.channels[c].handoff_due || model.channels[c].search_due)
