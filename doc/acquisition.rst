@@ -669,9 +669,10 @@ queue of 16 entries (``tb_acq_shallow``), and once at full size.
        from its own generator settings and answers with the refine powers, a named channel and
        ``from_request`` set, which both records carry in flag bit 3
    * - ``acq_request_cancel``
-     - Eight cancels of a running request, from the first cycle after it is taken to mid-search,
-       each of which must leave the engine idle within 4 cycles with the snapshot free, no result,
-       record or job count. The bench prints the longest wait on a line beginning ``FIGURE``. Then a
+     - Ten cancels of a running request, one in each state of its run (setup, claim behind a host
+       capture, code spectrum, capture, check, prime, passes, peak, ratio and floor), each of which
+       must leave the engine idle within 4 cycles with the snapshot free, no result, record or job
+       count. The bench prints the longest wait on a line beginning ``FIGURE``. Then a
        cancel naming another channel, which the request must outlive with its answer, a cancel of a
        request offered behind a host job that names the same channel, which must take the request off
        the port and let the host job finish with ``from_request`` clear, a cancel during the soft

@@ -65,6 +65,7 @@ module tb_acq_bench #(
   chp_csr_if acq_csr ();
   chp_csr_if snapshot_csr ();
   chp_stream_if #(.payload_t(acq_request_t)) requests ();
+  chp_stream_if #(.payload_t(channel_t)) cancels ();
   chp_stream_if #(.payload_t(acq_result_t)) results ();
   chp_record_if records ();
 
@@ -90,6 +91,7 @@ module tb_acq_bench #(
       .rst(rst),
       .snapshot(snapshot_port),
       .acq_requests(requests),
+      .acq_cancels(cancels),
       .acq_results(results),
       .records(records),
       .csr(acq_csr)
@@ -296,6 +298,8 @@ module tb_acq_bench #(
   initial begin
     requests.valid = 1'b0;
     requests.payload = '0;
+    cancels.valid = 1'b0;
+    cancels.payload = '0;
     acq_csr.request = 1'b0;
     acq_csr.soft_reset = 1'b0;
     snapshot_csr.request = 1'b0;
@@ -514,7 +518,7 @@ module tb_acq_bench #(
 
 
   // Check the two records and the sequencer result of the last job against the registers
-  task automatic check_outputs(string label, bit named, int unsigned channel);
+  task automatic check_outputs(string label, bit named, int unsigned channel, bit from_request = 0);
     logic [31:0] value;
     logic [31:0] lag_word[4];
     logic [31:0] power[4];
@@ -561,7 +565,8 @@ module tb_acq_bench #(
       check(first.header.record_type == RecordAcquisition && second.header.record_type
             == RecordAcquisition, $sformatf("%s: record type", label));
       check(first.header.flags[0] == 1'b0 && second.header.flags[0] == 1'b1
-            && first.header.flags[1] == named && first.header.flags[2] == flags[3],
+            && first.header.flags[1] == named && first.header.flags[2] == flags[3]
+            && first.header.flags[3] == from_request && second.header.flags[3] == from_request,
             $sformatf("%s: record flags 0x%04x 0x%04x", label, first.header.flags,
                       second.header.flags));
       check(first.header.channel == (named ? 8'(channel) : 8'hFF), $sformatf("%s: record channel", label));
@@ -585,7 +590,8 @@ module tb_acq_bench #(
     check(result_log.size() == 1, $sformatf("%s: %0d results", label, result_log.size()));
     if (result_log.size() == 1) begin
       result = result_log.pop_front();
-      check(result.named_channel == named && (!named || result.channel == channel)
+      check(result.from_request == from_request && result.named_channel == named
+            && (!named || result.channel == channel)
             && result.snapshot_time == {time_hi, time_lo} && result.lag == lag_word[0][13:0]
             && result.carrier_freq == frequency && result.peak_power == power[0]
             && result.early_power == early[0] && result.late_power == late[0]
@@ -912,6 +918,56 @@ module tb_acq_bench #(
     check_results("busy", 1'b0);
   endtask
 
+  // Narrow search of the loaded code for a channel, five bins around bin 2
+  function automatic acq_request_t sequencer_request(int unsigned channel);
+    acq_request_t request;
+    request = '0;
+    request.channel = channel_t'(channel);
+    request.carrier_freq = 2 * search.freq_step;
+    request.bin_count = 6'd5;
+    request.xa_taps = 13'(code.xa_taps);
+    request.xa_init = 13'(code.xa_init);
+    request.xbi_taps = 13'(code.xbi_taps);
+    request.xbi_init = 13'(code.xbi_init);
+    request.xbq_taps = 13'(code.xbq_taps);
+    request.xbq_init = 13'(code.xbq_init);
+    request.code_length = 14'(code.code_length);
+    request.xa_short_cycle = 14'(code.xa_short);
+    return request;
+  endfunction
+
+  task automatic offer_request(acq_request_t request);
+    requests.payload <= request;
+    requests.valid <= 1'b1;
+    @(posedge clk);
+    while (!requests.ready) @(posedge clk);
+    requests.valid <= 1'b0;
+  endtask
+
+  // One-cycle cancel, and the cycles from it to an idle engine as the engine's flops see them
+  longint unsigned cancel_cycle = 0;
+  bit cancel_watch = 1'b0;
+  int unsigned cancel_wait = 0;
+
+  always @(posedge clk) begin
+    if (!rst && cancels.valid) begin
+      $display("cancel of channel %0d in engine state %0d, request running %0d", cancels.payload,
+               acq.control.state, acq.request_running);
+      cancel_cycle <= cycle;
+      cancel_watch <= 1'b1;
+    end else if (cancel_watch && !acq.busy) begin
+      cancel_wait  <= int'(cycle - cancel_cycle);
+      cancel_watch <= 1'b0;
+    end
+  end
+
+  task automatic send_cancel(int unsigned channel);
+    cancels.payload <= channel_t'(channel);
+    cancels.valid <= 1'b1;
+    @(posedge clk);
+    cancels.valid <= 1'b0;
+  endtask
+
   // Narrow search asked for by the sequencer
   task automatic test_request();
     acq_request_t request;
@@ -926,26 +982,11 @@ module tb_acq_bench #(
     program_search();
     // Change the registers' code, which the request overrides
     write_register(WindowAcqUnit, AcqXbi, 32'h0001_18ED);
-    request = '0;
-    request.channel = 6'd9;
-    request.carrier_freq = 2 * search.freq_step;
-    request.bin_count = 6'd5;
-    request.xa_taps = 13'(code.xa_taps);
-    request.xa_init = 13'(code.xa_init);
-    request.xbi_taps = 13'(code.xbi_taps);
-    request.xbi_init = 13'(code.xbi_init);
-    request.xbq_taps = 13'(code.xbq_taps);
-    request.xbq_init = 13'(code.xbq_init);
-    request.code_length = 14'(code.code_length);
-    request.xa_short_cycle = 14'(code.xa_short);
+    request = sequencer_request(9);
     // Keep the snapshot busy with a capture first, so the request has to wait for it
     write_register(WindowSnapshotUnit, SnapCaptureLength, Samples);
     write_register(WindowSnapshotUnit, SnapCommand, 32'h1);
-    requests.payload <= request;
-    requests.valid <= 1'b1;
-    @(posedge clk);
-    while (!requests.ready) @(posedge clk);
-    requests.valid <= 1'b0;
+    offer_request(request);
     while (result_log.size() == 0) begin
       repeat (100) @(posedge clk);
     end
@@ -953,8 +994,125 @@ module tb_acq_bench #(
     search.freq_first = request.carrier_freq - 2 * search.freq_step;
     search.refine = 1'b1;
     check_results("request", 1'b0);
-    check_outputs("request", 1'b1, 9);
+    check_outputs("request", 1'b1, 9, 1'b1);
     expect_peak("request", 0, 3);
+  endtask
+
+  // Cancels of sequencer requests: running, of another channel, offered behind a host job and offered
+  // in the soft reset, each followed by clean work
+  task automatic test_request_cancel();
+    // Setup, claim, code, capture, check, prime, run, peak, ratio and floor
+    localparam int unsigned CancelStates[10] = '{13, 2, 1, 4, 5, 6, 7, 8, 9, 10};
+    acq_request_t request;
+    logic [31:0] jobs_before;
+    logic [31:0] value;
+    int unsigned owner;
+    int unsigned worst = 0;
+    add_satellite(0, 1.0, 3 * search.freq_step, 71, 1'b1);
+    search.blocks = 16;
+    search.stride = CodeLength * 6 / 10;
+    search.power_shift = 4;
+    search.bin_total = 5;
+    load_code();
+    program_search();
+    request = sequencer_request(9);
+
+    // Cancel the running request in each state of its run. The claim waits out a host capture.
+    foreach (CancelStates[k]) begin
+      int unsigned waited = 0;
+      read_register(WindowAcqUnit, AcqJobs, jobs_before);
+      if (CancelStates[k] == 2) begin
+        write_register(WindowSnapshotUnit, SnapCaptureLength, Samples);
+        write_register(WindowSnapshotUnit, SnapCommand, 32'h1);
+      end
+      offer_request(request);
+      while (acq.control.state != CancelStates[k] && waited < 200_000) begin
+        @(posedge clk);
+        waited++;
+      end
+      check(acq.request_running, $sformatf("request %0d runs before its cancel", k));
+      send_cancel(9);
+      repeat (8) @(posedge clk);
+      check(!acq.busy && !acq.request_running && !cancel_watch,
+            $sformatf("cancel %0d left the engine busy", k));
+      if (cancel_wait > worst) worst = cancel_wait;
+      do begin
+        snapshot_owner(owner);
+      end while (owner == SnapOwnerCapture);
+      check(owner == SnapOwnerFree, $sformatf("cancel %0d released the snapshot", k));
+      read_register(WindowAcqUnit, AcqJobs, value);
+      check(value == jobs_before, $sformatf("cancel %0d counted a job", k));
+    end
+    check(result_log.size() == 0 && record_log.size() == 0,
+          "no result or record from a cancelled request");
+    check(worst <= 4, $sformatf("cancel to idle in %0d cycles", worst));
+    $display("FIGURE cancel to idle engine: at most %0d cycles over %0d cancels", worst,
+             $size(CancelStates));
+
+    // A cancel naming another channel is ignored, and the request answers
+    offer_request(request);
+    repeat (3000) @(posedge clk);
+    send_cancel(10);
+    repeat (8) @(posedge clk);
+    check(acq.request_running, "cancel of another channel ended the request");
+    while (result_log.size() == 0) repeat (100) @(posedge clk);
+    wait_idle();
+    read_captured(0);
+    search.freq_first = request.carrier_freq - 2 * search.freq_step;
+    check_results("request through another channel's cancel", 1'b0);
+    check_outputs("request through another channel's cancel", 1'b1, 9, 1'b1);
+
+    // A host job naming the channel runs through a cancel, which takes the offered request
+    default_search();
+    search.blocks = 16;
+    search.stride = CodeLength * 6 / 10;
+    search.power_shift = 4;
+    capture(Samples, 0);
+    load_code();
+    program_search();
+    write_register(WindowAcqUnit, AcqJobChannel, (1 << AcqNamedBit) | 9);
+    write_register(WindowAcqUnit, AcqError, '1);
+    write_register(WindowAcqUnit, AcqCommand, 32'h2);
+    fork
+      offer_request(request);
+      begin
+        repeat (400) @(posedge clk);
+        check(requests.valid, "request waits behind the host job");
+        send_cancel(9);
+      end
+    join
+    check(acq.busy && !acq.request_running, "host job runs on after the cancel");
+    wait_idle();
+    repeat (100) @(posedge clk);
+    check(!acq.busy && result_log.size() == 1, "cancelled request ran after the host job");
+    read_register(WindowAcqUnit, AcqError, value);
+    check(value[AcqIrqDoneBit] && value[4:0] == '0, $sformatf("host job error 0x%03x", value));
+    check_results("host job through a cancel", 1'b0);
+    check_outputs("host job through a cancel", 1'b1, 9, 1'b0);
+
+    // A cancel in the soft reset drops the offered request once the reset ends
+    acq_csr.soft_reset <= 1'b1;
+    fork
+      offer_request(request);
+      begin
+        repeat (3) @(posedge clk);
+        send_cancel(9);
+        repeat (3) @(posedge clk);
+        check(requests.valid, "request taken in the soft reset");
+        acq_csr.soft_reset <= 1'b0;
+      end
+    join
+    repeat (100) @(posedge clk);
+    check(!acq.busy && result_log.size() == 0, "request cancelled in the soft reset ran");
+
+    // A host job afterwards runs clean
+    write_register(WindowAcqUnit, AcqJobChannel, 0);
+    default_search();
+    capture(Samples, 0);
+    load_code();
+    program_search();
+    run_search("after cancels", 1'b0);
+    check_outputs("after cancels", 1'b0, 0);
   endtask
 
   // Full size, a few bins
@@ -1027,6 +1185,7 @@ module tb_acq_bench #(
       "export_error": test_export(int'(Samples / 8 / 2));
       "refused": test_refused();
       "request": test_request();
+      "request_cancel": test_request_cancel();
       "snapshot_soft_reset": test_snapshot_soft_reset();
       "full": test_full();
       "full_search": test_full_search();
