@@ -936,9 +936,9 @@ Unit tests
 
 The tests are in ``dv/seq`` and run with ``make test``. The unit testbench drives every input of
 ``chp_seq`` itself (events, acquisition and handoff results, switches, aborts, the watched buses and
-the register window) and checks every commit, handoff request, search request, cancel and event record, and
-the control state of every channel, against a model of the stage machine written from this document
-(``dv/seq/seq_ref_pkg.sv``). Outputs see random backpressure, the record port is ready in 70 % of
+the register window) and checks every commit, handoff request, search request, cancel and event
+record, and the control state of every channel, against a model of the stage machine written from
+this document (``dv/seq/seq_ref_pkg.sv``). Outputs see random backpressure, the record port is ready in 70 % of
 cycles, and the DMA side drops random records that it takes, as in its soft reset. Each record is
 checked against the model's numbers of the cycle after it was built, when it is taken, and
 ``SeqRecordDrops`` against the drops and queue losses seen.
