@@ -130,6 +130,8 @@ package chp_acq_tests;
     int capture_blanked;
     int seen_records;
     int job_channel = -1;
+    // The job checked next is a sequencer request, whose records carry flag bit 3
+    bit job_from_request = 0;
 
     function new(chp_env env, string name);
       this.env = env;
@@ -360,7 +362,7 @@ package chp_acq_tests;
         if (!have[part]) continue;
         if (header.channel != (job_channel < 0 ? 8'hFF : 8'(job_channel)) || header.generation != 0
             || header.task_num != 0 || header.sequence_num != result.jobs[15:0]
-            || header.flags != 16'({refine, job_channel >= 0, 1'(part)})) begin
+            || header.flags != 16'({job_from_request, refine, job_channel >= 0, 1'(part)})) begin
           chp_report::error("acq", $sformatf("%s: part %0d header 0x%016h", label, part, header));
         end
         if (parts[part].time_stamp != result.start_time) begin
@@ -879,7 +881,9 @@ package chp_acq_tests;
     // Read the narrow search's results, its bins centred on the carrier word of the handoff start
     bench.freq_first = request_carrier - bench.freq_step;
     bench.read_results(1, "narrow search", result);
+    bench.job_from_request = 1;
     bench.check_records(result, 1, "narrow search");
+    bench.job_from_request = 0;
 
     // Export the capture and compare every byte, blanked samples stored as zero
     env.host.write_ok(SnapEvents, 32'hFFFF_FFFF);
