@@ -166,6 +166,9 @@ task automatic run_test(string test_name);
 `ifdef CHP_ACQ_TESTS
   if (!found) chp_acq_tests::run(env, test_name, found);
 `endif
+`ifdef CHP_SEARCH_TESTS
+  if (!found) chp_search_tests::run(env, test_name, found);
+`endif
 `ifdef CHP_FEC_TESTS
   if (!found) chp_fec_tests::run(env, test_name, found);
 `endif

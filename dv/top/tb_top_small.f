@@ -34,6 +34,8 @@ dv/top/chp_corner_tests.sv
 +define+CHP_CORNER_TESTS
 dv/acqtop/chp_acq_tests.sv
 +define+CHP_ACQ_TESTS
+dv/top/chp_search_tests.sv
++define+CHP_SEARCH_TESTS
 dv/blanking/chp_blanking_tests.sv
 +define+CHP_BLANKING_TESTS
 dv/fectop/chp_fec_tests.sv
