@@ -310,6 +310,27 @@ Tests
      - small
      - As ``top_abort_dump_waiting``, with error responses for the two bursts that complete after the
        aborts, which stop their rings while records of the aborted tasks drain
+   * - ``top_search_cancel``
+     - small
+     - A host job named to a channel hands it off, the pull-in times out because the front end does
+       not send the channel's PRN, and a narrow search of one bin runs in the acquisition engine. The
+       host aborts the channel 1,000 to 100,000 cycles into the search of that request. When 40,000
+       cycles have passed since the sample of the abort record, the engine must be idle, ``AcqJobs``
+       unchanged and a code command accepted without ``AcqErrorBusy``. The withdrawn request must
+       give no acquisition record, result register, stage record, start or ``ResultDropped``. A host
+       capture and an unnamed search of the satellite's bin then get the checks of ``acq_cold``,
+       against the float64 search and the satellite. The rules are in the sequencer document
+       (Narrow search) and the acquisition document (Sequencer requests). The memory is ready in
+       40 % of cycles
+   * - ``top_search_tag``
+     - small
+     - The same path to a narrow search, then an acquisition soft reset 1,000 to 100,000 cycles into
+       its search (SLVERR while set, the engine idle after it) and a release of the channel (cause
+       20). A host search of the satellite's bin in a job named to the channel must reach the host,
+       with the result registers and records carrying the channel and named flag and peak 0 at the
+       satellite's code phase. The sequencer must take it as a host job's result and hand the manual
+       channel off by the named-result row (cause 2, then cause 3 with the start's carrier word
+       within 4 LSB of ``AcqPeakFreq``), with ``ResultDropped`` clear
 
 Tracking path and record DMA
 ----------------------------
