@@ -20,7 +20,9 @@ package chp_search_tests;
   localparam int unsigned CancelCycles = 40_000;
   localparam int unsigned CyclesPerSample = 4;
   localparam int unsigned SeqRecordSource = 6;
+  localparam int unsigned SeqCommandHandoff = 1;
   localparam int unsigned SeqCommandRelease = 2;
+  localparam int unsigned CauseHostHandoff = 1;
   localparam int unsigned CauseNamedResult = 2;
   localparam int unsigned CauseHandoffDone = 3;
   localparam int unsigned CausePullInTimeout = 11;
@@ -28,9 +30,13 @@ package chp_search_tests;
   localparam int unsigned CauseSearchResult = 15;
   localparam int unsigned CauseSearchFailed = 16;
   localparam int unsigned CauseAbort = 18;
+  localparam int unsigned CauseHostRetask = 19;
   localparam int unsigned CauseRelease = 20;
   localparam int unsigned SnapOwnerSearch = 2;
   localparam logic [15:0] SnapStatusAddress = WindowSnapshot + 16'h004;
+  localparam int unsigned EventRing = 2;
+  localparam logic [39:0] EventRingBase = 40'h10_0020_0000;
+  localparam int unsigned EventRingSize = 64;
 
   // One sequencer event record, as offered to the DMA
   typedef struct {
@@ -78,6 +84,7 @@ package chp_search_tests;
     start_carrier_watch starts;
     chp_satellite satellite;
     int channel;
+    int second_channel;
     int channel_prn;
     int search_bin;
     int handoff_starts;
@@ -94,6 +101,7 @@ package chp_search_tests;
       stages = new();
       env.subscribe(stages);
       channel = chp_random::range(0, env.num_channels - 1);
+      do second_channel = chp_random::range(0, env.num_channels - 1); while (second_channel == channel);
       starts = new(channel);
       env.subscribe(starts);
     endfunction
@@ -112,11 +120,15 @@ package chp_search_tests;
 
     // Wait for a record of the channel with a cause from an index on, and return its index or -1
     task automatic wait_cause(int cause, int from, int limit_cycles, output int index);
+      wait_channel_cause(channel, cause, from, limit_cycles, index);
+    endtask
+
+    task automatic wait_channel_cause(int which, int cause, int from, int limit_cycles, output int index);
       for (int waited = 0; ; waited += 1_000) begin
-        index = stages.find(channel, cause, from);
+        index = stages.find(which, cause, from);
         if (index >= 0) return;
         if (waited >= limit_cycles) begin
-          chp_report::error(name, $sformatf("channel %0d: no record of cause %0d within %0d cycles", channel, cause,
+          chp_report::error(name, $sformatf("channel %0d: no record of cause %0d within %0d cycles", which, cause,
                                             limit_cycles));
           return;
         end
@@ -142,7 +154,9 @@ package chp_search_tests;
 
     // Place one satellite near a bin centre and hand the channel off from a host job named to it. The
     // channel's own PRN is not sent, so its pull-in times out and its narrow search finds only noise.
-    task automatic start(int memory_ready_percent);
+    // The second channel, on request, is handed off from the held result 1 ms later, so that its
+    // narrow search waits behind the first one's.
+    task automatic start(int memory_ready_percent, bit with_second_channel);
       acq_result_regs_t result;
       int index;
       int satellite_prn = chp_l5_code::random_prn();
@@ -162,20 +176,23 @@ package chp_search_tests;
       acq.corr.begin_test();
       centre_chips(satellite, acq.corr.offset);
       acq.setup_ring();
+
+      // Send the sequencer's records to ring 2, so that ring 3 holds acquisition records alone and
+      // never wraps, which the record checks of the acquisition bench assume
+      env.host.write_ok(ring_address(EventRing, DmaRingControl), 32'd0);
+      env.host.write_ok(ring_address(EventRing, DmaRingBaseLo), EventRingBase[31:0]);
+      env.host.write_ok(ring_address(EventRing, DmaRingBaseHi), 32'(EventRingBase[39:32]));
+      env.host.write_ok(ring_address(EventRing, DmaRingSize), 32'(EventRingSize));
+      env.host.write_ok(ring_address(EventRing, DmaRingControl), 32'd1);
+      env.host.write_ok(WindowDma + 16'(DmaRingMap), (32'(DmaRingMapReset) & ~(32'h3 << (2 * SeqRecordSource)))
+                        | (32'(EventRing) << (2 * SeqRecordSource)));
       chp_report::info(name, $sformatf("satellite PRN %0d at %.1f Hz, %.1f dB-Hz, channel %0d on PRN %0d, memory ready %0d %%",
                                        satellite_prn, satellite.doppler_hz, satellite.cn0_dbhz, channel, channel_prn,
                                        memory_ready_percent));
 
-      // Commit the channel's generator settings, which its narrow search uses
-      env.host.write_ok(chp_host::page_address(channel, int'(PageXaTaps)), 32'(XaTapsL5));
-      env.host.write_ok(chp_host::page_address(channel, int'(PageXaInit)), 32'(LfsrAllOnes));
-      env.host.write_ok(chp_host::page_address(channel, int'(PageXbiTaps)), 32'(XbTapsL5));
-      env.host.write_ok(chp_host::page_address(channel, int'(PageXbiInit)), 32'(chp_l5_code::xb_init(0, channel_prn)));
-      env.host.write_ok(chp_host::page_address(channel, int'(PageXbqTaps)), 32'(XbTapsL5));
-      env.host.write_ok(chp_host::page_address(channel, int'(PageXbqInit)), 32'(chp_l5_code::xb_init(1, channel_prn)));
-      env.host.write_ok(chp_host::page_address(channel, int'(PageCodeLengths)),
-                        (32'(XaShortCycle) << XaShortLsb) | 32'(CodeLength));
-      env.host.commit(channel, 3'b111);
+      // Commit the generator settings, which the narrow searches use
+      write_generator_page(channel);
+      if (with_second_channel) write_generator_page(second_channel);
 
       // Set short stage timers, a narrow search of one bin, no reacquisition and a threshold that
       // every result passes
@@ -203,10 +220,28 @@ package chp_search_tests;
       // Follow the channel from the handoff through the pull-in timeout to its narrow search
       wait_cause(CauseNamedResult, 0, 100_000, index);
       wait_cause(CauseHandoffDone, 0, 200_000, index);
+      if (with_second_channel) begin
+        env.cycles(81_840);
+        chp_report::info(name, $sformatf("host handoff of channel %0d from the held result", second_channel));
+        write_seq(SeqCommand, (32'(SeqCommandHandoff) << SeqCommandOpLsb) | 32'(second_channel));
+        wait_channel_cause(second_channel, CauseHostHandoff, 0, 20_000, index);
+      end
       wait_cause(CausePullInTimeout, 0, 800_000, index);
       wait_cause(CauseNarrowSearch, 0, 200_000, index);
       check(starts.writes == handoff_starts, $sformatf("channel %0d: %0d carrier writes, expected %0d", channel,
                                                         starts.writes, handoff_starts));
+    endtask
+
+    task automatic write_generator_page(int which);
+      env.host.write_ok(chp_host::page_address(which, int'(PageXaTaps)), 32'(XaTapsL5));
+      env.host.write_ok(chp_host::page_address(which, int'(PageXaInit)), 32'(LfsrAllOnes));
+      env.host.write_ok(chp_host::page_address(which, int'(PageXbiTaps)), 32'(XbTapsL5));
+      env.host.write_ok(chp_host::page_address(which, int'(PageXbiInit)), 32'(chp_l5_code::xb_init(0, channel_prn)));
+      env.host.write_ok(chp_host::page_address(which, int'(PageXbqTaps)), 32'(XbTapsL5));
+      env.host.write_ok(chp_host::page_address(which, int'(PageXbqInit)), 32'(chp_l5_code::xb_init(1, channel_prn)));
+      env.host.write_ok(chp_host::page_address(which, int'(PageCodeLengths)),
+                        (32'(XaShortCycle) << XaShortLsb) | 32'(CodeLength));
+      env.host.commit(which, 3'b111);
     endtask
 
     // Wait until the engine runs the request's search, after its own capture
@@ -309,13 +344,16 @@ package chp_search_tests;
     endtask
   endclass
 
-  // Abort a channel whose narrow search runs in the engine. A host code command 40,000 cycles after
-  // the withdrawal must be accepted, and the withdrawn request must leave no result, record or handoff.
+  // Retask a channel whose narrow search waits behind another's, then abort the channel whose search
+  // runs. A host code command 40,000 cycles after the abort must be accepted, and neither withdrawn
+  // request may leave a result, record or handoff.
   task automatic test_search_cancel(chp_env env, string name);
     search_bench bench = new(env, name);
+    chp_channel_setup retask;
     acq_result_regs_t result;
     int memory_ready_percent = 70;
-    int delay = chp_random::range(1_000, 100_000);
+    int delay = chp_random::range(1_000, 40_000);
+    int mark;
     int abort_index;
     int index;
     int ring_before;
@@ -329,8 +367,20 @@ package chp_search_tests;
     logic [63:0] time_before;
 
     void'($value$plusargs("memory_ready_percent=%d", memory_ready_percent));
-    bench.start(memory_ready_percent);
+    bench.start(memory_ready_percent, 1);
     bench.wait_request_search(800_000);
+
+    // Retask the second channel while its request waits behind the running one
+    bench.wait_channel_cause(bench.second_channel, CauseNarrowSearch, 0, 200_000, index);
+    env.cycles(chp_random::range(1_000, 40_000));
+    retask = new(bench.channel_prn);
+    retask.start_sample = bench.acq.corr.now() + rx_time_t'(SamplesPerMs);
+    mark = bench.stages.changes.size();
+    chp_report::info(name, $sformatf("retask channel %0d while its request waits", bench.second_channel));
+    retask.write_page(env.host, bench.second_channel);
+    env.host.start(bench.second_channel);
+    bench.wait_channel_cause(bench.second_channel, CauseHostRetask, mark, 200_000, index);
+    if (index >= 0) bench.check(!bench.stages.changes[index].search_pending, "retask record keeps the search pending");
 
     // Abort the channel some way into the request's search
     env.cycles(delay);
@@ -341,7 +391,7 @@ package chp_search_tests;
     env.host.read_ok(acq_address(AcqTimeHi), time_before[63:32]);
     bench.ring_write_index(ring_before);
     abort_index = bench.stages.changes.size();
-    chp_report::info(name, $sformatf("abort channel %0d %0d cycles into the search", bench.channel, delay));
+    chp_report::info(name, $sformatf("abort channel %0d, %0d cycles after the retask", bench.channel, delay));
     env.host.abort(bench.channel);
     bench.wait_cause(CauseAbort, abort_index, 200_000, index);
     if (index < 0) return;
@@ -369,7 +419,7 @@ package chp_search_tests;
 
     // Retry after the engine has gone idle, so that the rest of the test still runs
     if (errors[AcqErrorBusy]) begin
-      bench.wait_engine_idle(800_000);
+      bench.wait_engine_idle(1_200_000);
       env.host.write_ok(acq_address(AcqError), 32'hFFFF_FFFF);
       env.host.write_ok(acq_address(AcqCommand), 32'd1 << AcqCommandCode);
       env.host.read_ok(acq_address(AcqError), errors);
@@ -391,6 +441,8 @@ package chp_search_tests;
     bench.host_search("host search", -1, 1, result);
     bench.check(result.jobs == jobs_before + 1, $sformatf("AcqJobs %0d after the host search, %0d before the abort",
                                                           result.jobs, jobs_before));
+    env.host.read_ok(acq_address(AcqStatus), status);
+    bench.check(!status[AcqStatusRequestBit], "the retasked channel's request runs after the host search");
 
     // Expect nothing of the withdrawn request at the sequencer
     env.cycles(2_000);
@@ -424,7 +476,7 @@ package chp_search_tests;
     logic [1:0] response;
 
     void'($value$plusargs("memory_ready_percent=%d", memory_ready_percent));
-    bench.start(memory_ready_percent);
+    bench.start(memory_ready_percent, 0);
     bench.wait_request_search(800_000);
 
     // Soft-reset the engine some way into the request's search
