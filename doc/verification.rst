@@ -313,15 +313,17 @@ Tests
    * - ``top_search_cancel``
      - small
      - A host job named to a channel hands it off, the pull-in times out because the front end does
-       not send the channel's PRN, and a narrow search of one bin runs in the acquisition engine. The
-       host aborts the channel 1,000 to 100,000 cycles into the search of that request. When 40,000
-       cycles have passed since the sample of the abort record, the engine must be idle, ``AcqJobs``
-       unchanged and a code command accepted without ``AcqErrorBusy``. The withdrawn request must
-       give no acquisition record, result register, stage record, start or ``ResultDropped``. A host
-       capture and an unnamed search of the satellite's bin then get the checks of ``acq_cold``,
-       against the float64 search and the satellite. The rules are in the sequencer document
-       (Narrow search) and the acquisition document (Sequencer requests). The memory is ready in
-       40 % of cycles
+       not send the channel's PRN, and a narrow search of one bin runs in the acquisition engine. A
+       second channel, handed off 1 ms later by ``SeqCommand``, offers its own narrow search behind
+       it and is retasked by a host start (cause 19). The host then aborts the first channel, at most
+       about 170,000 cycles into the search of its request. When 40,000 cycles have passed since the
+       sample of the abort record, the engine must be idle, ``AcqJobs`` unchanged and a code command
+       accepted without ``AcqErrorBusy``. Neither withdrawn request may give an acquisition record,
+       result register, stage record, start or ``ResultDropped``, and the second must not run after
+       the host job. A host capture and an unnamed search of the satellite's bin then get the
+       checks of ``acq_cold``, against the float64 search and the satellite. The rules are in the
+       sequencer document (Narrow search) and the acquisition document (Sequencer requests). The
+       memory is ready in 40 % of cycles
    * - ``top_search_tag``
      - small
      - The same path to a narrow search, then an acquisition soft reset 1,000 to 100,000 cycles into
