@@ -160,7 +160,6 @@ package chp_search_tests;
       acq_result_regs_t result;
       int index;
       int satellite_prn = chp_l5_code::random_prn();
-      logic [31:0] start_word = 32'd0;
 
       do channel_prn = chp_l5_code::random_prn(); while (channel_prn == satellite_prn);
       env.memory.awready_percent = memory_ready_percent;
@@ -186,9 +185,10 @@ package chp_search_tests;
       env.host.write_ok(ring_address(EventRing, DmaRingControl), 32'd1);
       env.host.write_ok(WindowDma + 16'(DmaRingMap), (32'(DmaRingMapReset) & ~(32'h3 << (2 * SeqRecordSource)))
                         | (32'(EventRing) << (2 * SeqRecordSource)));
-      chp_report::info(name, $sformatf("satellite PRN %0d at %.1f Hz, %.1f dB-Hz, channel %0d on PRN %0d, memory ready %0d %%",
-                                       satellite_prn, satellite.doppler_hz, satellite.cn0_dbhz, channel, channel_prn,
-                                       memory_ready_percent));
+      chp_report::info(name, $sformatf(
+                       "satellite PRN %0d at %.1f Hz, %.1f dB-Hz, channel %0d on PRN %0d, memory ready %0d %%",
+                       satellite_prn, satellite.doppler_hz, satellite.cn0_dbhz, channel, channel_prn,
+                       memory_ready_percent));
 
       // Commit the generator settings, which the narrow searches use
       write_generator_page(channel);
@@ -201,7 +201,7 @@ package chp_search_tests;
       write_seq(SeqSearchTimeout, 32'd60);
       write_seq(SeqStartLead, 32'(SamplesPerMs));
       write_seq(SeqSearchBins, 32'd1);
-      write_seq(SeqLimits, 32'h0700_0003);
+      write_seq(SeqLimits, (32'd7 << SeqLossMaskLsb) | (32'd3 << SeqNh20RetriesLsb));
       write_seq(SeqControl, 32'd1 << SeqAutoHandoffBit);
       write_seq(SeqStatus, 32'hFFFF_FFFF);
 
@@ -253,8 +253,9 @@ package chp_search_tests;
         env.host.read_ok(SnapStatusAddress, owner);
         if (status[AcqStatusRequestBit] && owner[1:0] == 2'(SnapOwnerSearch)) break;
         if (waited >= limit_cycles) begin
-          chp_report::error(name, $sformatf("narrow search never reached its search, AcqStatus 0x%02h, SnapStatus 0x%02h",
-                                            status[7:0], owner[7:0]));
+          chp_report::error(name, $sformatf(
+                            "narrow search never reached its search, AcqStatus 0x%02h, SnapStatus 0x%02h",
+                            status[7:0], owner[7:0]));
           return;
         end
         env.cycles(500);
@@ -484,7 +485,8 @@ package chp_search_tests;
     env.host.read_ok(acq_address(AcqStatus), status);
     bench.check(status[AcqStatusRequestBit], $sformatf("request no longer running %0d cycles into its search", delay));
     env.host.read_ok(RegControl, control);
-    chp_report::info(name, $sformatf("acquisition soft reset %0d cycles into the search, held %0d cycles", delay, hold));
+    chp_report::info(name, $sformatf("acquisition soft reset %0d cycles into the search, held %0d cycles", delay,
+                                     hold));
     env.host.write_ok(RegControl, control | (32'd1 << ControlResetAcq));
     env.cycles(hold);
     env.host.read(acq_address(AcqStatus), value, response);
