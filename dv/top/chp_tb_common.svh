@@ -199,6 +199,9 @@ task automatic run_test(string test_name);
     join
   end
 `endif
+`ifdef CHP_SEARCH_TESTS
+  if (!found) chp_search_tests::run(env, test_name, found);
+`endif
 `ifdef CHP_FEC_TESTS
   if (!found) begin
     fork
