@@ -200,7 +200,11 @@ task automatic run_test(string test_name);
   end
 `endif
 `ifdef CHP_SEARCH_TESTS
-  if (!found) chp_search_tests::run(env, test_name, found);
+  if (!found) begin
+    fork
+      chp_search_tests::run(env, test_name, found);
+    join
+  end
 `endif
 `ifdef CHP_FEC_TESTS
   if (!found) begin
