@@ -477,7 +477,11 @@ module chp_seq_engine
       .read_data(ram_read_data)
   );
 
-  assign current = channel_state_t'(ram_read_data);
+  // Hold the channel's state from the first cycle after its read. The SRAM's read takes over 5 ns
+  // at the slow corner, which leaves too little of the cycle for the decision behind it.
+  always_ff @(posedge clk) begin
+    if (busy && phase == '0) current <= channel_state_t'(ram_read_data);
+  end
 
   always_ff @(posedge clk) begin
     if (rst) begin
