@@ -74,7 +74,8 @@ each field has at most 16 significant bits and the scale is a power of two.
      - ``length_ms``
      - ms
    * - ``lenn``
-     - Length of the channel's next interval (see `Next interval`_), read by the Kalman step only
+     - Length of the channel's next interval (see `Next interval`_), read by the Kalman step and the
+       PLL programs only
      - ms
 
 The meaning and scaling of the discriminators are given in the tracking document. The frequency
@@ -123,6 +124,33 @@ pull-in FLL is a second-order FLL with ``a' = a + F2 * e_f``, ``w' = w + T * a' 
 carrier frequency, 1/115 for L5), and ``D2`` adds an optional second integrator. Because the
 correlator front end delivers complex baseband samples, ``f`` is the carrier Doppler, and carrier
 aiding applies to all of it.
+
+Proportional term at a change of length
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The term ``G1 * ep`` removes a phase error of ``G1 * T * ep`` cycles over the time its rate stays in
+force, which is one interval of the packet's length while the length does not change. The rates of
+the last job before a change of length stay in force for the wait ``W`` and the next interval
+``lenn`` instead (see `Next interval`_). A PLL job that finds ``lenn + W`` different from ``len``
+therefore spreads the same correction over that time:
+
+::
+
+   f = w' + G1 * ep * len / (lenn + W)
+
+From 1 ms to 20 ms with a wait of 10 ms, the last 1 ms job applies 1/30 of its proportional rate,
+and from 20 ms back to 1 ms on the interval grid the last 20 ms job applies 20 times its proportional
+rate for the one millisecond it has. A change that the job does not see (see `Next interval`_) is
+not spread.
+
+The other terms keep ``T``. ``G2 * ep``, ``G3 * ep`` and the FLL-assist terms update the frequency
+and frequency-rate integrators, which stay valid however long their rate is applied, and ``ef`` is
+measured over the packet's own interval. The step ``T * a'`` of the frequency integrator does not
+count the wait, which leaves a frequency error of ``a' * W`` (0.2 Hz at 20 Hz/s and a 10 ms wait)
+that the loop removes as an ordinary transient. The FLL has no proportional term. The DLL's
+``D1 * ed`` is not spread, so the last job before a change applies ``(lenn + W) / len`` times its
+code correction (30 times in the example above). This overshoots the code error once that ratio
+times ``D1 * T * s`` exceeds 1, where ``s`` is the discriminator slope of `Gains`_.
 
 Loop configuration words
 ------------------------
@@ -321,11 +349,45 @@ are read from the loop state at the start of the job.
 The Kalman filter (loop type 3) has its own programs, described in `Kalman filter`_. The programs
 below are those of the constant-bandwidth loops.
 
-Every packet program begins with the same three operations:
+The FLL program begins with three operations:
 
 1. ``T = len * k_ms``
 2. ``rT = rcp(T)``
 3. ``e_f = ef * rT``
+
+The PLL programs begin with a head that also forms the factor ``q`` that spreads the proportional
+term (see `Proportional term at a change of length`_):
+
+1. ``T = len * k_ms``
+2. ``P = T * m``
+3. ``R = rcp(P)``
+4. ``e1 = ef * m``
+5. ``e_f = e1 * R``
+6. ``q1 = T * l``
+7. ``q2 = q1 * R``
+8. ``q = k + q2``
+
+The job sets the operands ``m``, ``l`` and ``k`` when it decodes the packet.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Operand
+     - The job read the next slot and ``lenn + W`` differs from ``len``
+     - Otherwise
+   * - ``m``
+     - ``lenn + W``
+     - 1
+   * - ``l``
+     - ``len``
+     - 0
+   * - ``k``
+     - 0
+     - 1
+
+Without a change ``P`` is ``T``, ``e_f`` is ``ef * rcp(T)`` and ``q`` is exactly 1, so the rates are
+bit for bit those of a program without the spread. With a change ``e_f`` is ``ef / T`` and ``q`` is
+``len / (lenn + W)``, each within a few units in the last place.
 
 FLL (loop type 0):
 
@@ -339,28 +401,30 @@ FLL (loop type 0):
 
 PLL2, second-order PLL with first-order FLL assist (loop type 1):
 
-4. ``t1 = G2 * ep``
-5. ``t2 = Fa1 * e_f``
-6. ``t3 = G1 * ep``
-7. ``w1 = w + t1``
-8. ``w' = w1 + t2``
-9. ``f = w' + t3``
-10. ``a' = a``
+9. ``t1 = G2 * ep``
+10. ``t2 = Fa1 * e_f``
+11. ``g = G1 * ep``
+12. ``t3 = g * q``
+13. ``w1 = w + t1``
+14. ``w' = w1 + t2``
+15. ``f = w' + t3``
+16. ``a' = a``
 
 PLL3, third-order PLL with second-order FLL assist (loop type 2):
 
-4. ``t1 = G3 * ep``
-5. ``t2 = Fa2 * e_f``
-6. ``a1 = a + t1``
-7. ``a' = a1 + t2``
-8. ``t3 = G2 * ep``
-9. ``t4 = Fa1 * e_f``
-10. ``w1 = w + t3``
-11. ``w2 = w1 + t4``
-12. ``t5 = T * a'``
-13. ``w' = w2 + t5``
-14. ``t6 = G1 * ep``
-15. ``f = w' + t6``
+9. ``t1 = G3 * ep``
+10. ``t2 = Fa2 * e_f``
+11. ``a1 = a + t1``
+12. ``a' = a1 + t2``
+13. ``t3 = G2 * ep``
+14. ``t4 = Fa1 * e_f``
+15. ``w1 = w + t3``
+16. ``w2 = w1 + t4``
+17. ``t5 = T * a'``
+18. ``w' = w2 + t5``
+19. ``g = G1 * ep``
+20. ``t6 = g * q``
+21. ``f = w' + t6``
 
 Every packet program ends with the DLL and the write-back:
 
@@ -610,7 +674,8 @@ that slot (reduced to ``p - 20`` when it is 20 or more) and ``g`` the smaller of
 with ``k mod g = 0``, where the integration unit starts the next interval after the restart that the
 switch causes. ``W`` is 0 when the grid does not move, and always 0 when ``lenn`` is 1 ms. In every
 other case ``lenn`` is the packet's ``length_ms`` and ``W`` is 0. The three reads add three cycles to
-the job whatever its loop type, and only the Kalman step uses ``lenn`` and ``W``.
+the job whatever its loop type, and only the Kalman step and the PLL programs use ``lenn`` and
+``W``.
 
 The switch of a commit is reported at the dump boundary where the new generation begins, and the
 register file forwards it to this engine within a few cycles. When the last interval of the old
