@@ -98,7 +98,8 @@ package loop_model_pkg;
 
     `include "loop_kalman_ref.svh"
 
-    static function outcome_t run_packet(slot_t slot, loop_state_t state, packet_t packet);
+    // The PLL spreads its proportional term over span_ms when that differs from the packet's length
+    static function outcome_t run_packet(slot_t slot, loop_state_t state, packet_t packet, int span_ms = -1);
       outcome_t result;
       program_run run;
       word_t ep;
@@ -110,6 +111,7 @@ package loop_model_pkg;
       word_t frequency_error;
       word_t t1, t2, t3, t4, t5, t6, t7, t8, a1, w1, w2, c1, ck, aid_rate, zf, y;
       word_t f;
+      word_t span, span_length, span_keep, spread;
       int loop_type;
       /* verilator no_inline_task */
       run = new();
@@ -124,9 +126,27 @@ package loop_model_pkg;
         return result;
       end
 
+      // Spread operands m, l and k
+      if (span_ms >= 0 && span_ms != int'(packet.length_ms)) begin
+        span = round_real(real'(span_ms));
+        span_length = len;
+        span_keep = 32'd0;
+      end else begin
+        span = 32'h3F80_0000;
+        span_length = 32'd0;
+        span_keep = 32'h3F80_0000;
+      end
+
+      // Program heads
       period = run.fmul(len, ConstMs);
-      period_inverse = run.frcp(period);
-      frequency_error = run.fmul(ef, period_inverse);
+      if (loop_type == 0) begin
+        period_inverse = run.frcp(period);
+        frequency_error = run.fmul(ef, period_inverse);
+      end else begin
+        period_inverse = run.frcp(run.fmul(period, span));
+        frequency_error = run.fmul(run.fmul(ef, span), period_inverse);
+        spread = run.fadd(span_keep, run.fmul(run.fmul(period, span_length), period_inverse));
+      end
       case (loop_type)
         0: begin
           t1 = run.fmul(slot[2], frequency_error);
@@ -140,7 +160,7 @@ package loop_model_pkg;
         1: begin
           t1 = run.fmul(slot[4], ep);
           t2 = run.fmul(slot[6], frequency_error);
-          t3 = run.fmul(slot[3], ep);
+          t3 = run.fmul(run.fmul(slot[3], ep), spread);
           w1 = run.fadd(state.frequency, t1);
           result.next.frequency = run.fadd(w1, t2);
           f = run.fadd(result.next.frequency, t3);
@@ -157,7 +177,7 @@ package loop_model_pkg;
           w2 = run.fadd(w1, t4);
           t5 = run.fmul(period, result.next.rate);
           result.next.frequency = run.fadd(w2, t5);
-          t6 = run.fmul(slot[3], ep);
+          t6 = run.fmul(run.fmul(slot[3], ep), spread);
           f = run.fadd(result.next.frequency, t6);
         end
       endcase
@@ -196,6 +216,7 @@ package loop_model_pkg;
       word_t wait_ms;
       word_t spacing;
       word_t hist3, hist2, hist1, lead2, lead1, tail;
+      int span_ms;
       slot_t cb_slot;
       loop_state_t state;
       /* verilator no_inline_task */
@@ -210,8 +231,10 @@ package loop_model_pkg;
       len = round_real(real'(packet.length_ms));
       lenn = next_length_ms < 0 ? len : round_real(real'(next_length_ms));
       wait_ms = 32'd0;
+      span_ms = next_length_ms < 0 ? int'(packet.length_ms) : next_length_ms;
       if (next_length_ms >= 0 && next_nh_phase >= 0) begin
         wait_ms = round_real(real'(interval_wait(packet.epoch, next_nh_phase, next_length_ms)));
+        span_ms += interval_wait(packet.epoch, next_nh_phase, next_length_ms);
       end
       spacing = round_real(real'(spacing_sixteenths) / 16.0);
       if (packet.length_ms < 2) begin
@@ -260,7 +283,7 @@ package loop_model_pkg;
       cb_slot = slot;
       cb_slot[0][2:0] = 3'(loop_type);
       state = '{frequency: words[0], rate: words[1], bias: words[2]};
-      result = run_packet(cb_slot, state, packet);
+      result = run_packet(cb_slot, state, packet, span_ms);
       if (!result.fault) begin
         words[0] = result.next.frequency;
         words[1] = result.next.rate;

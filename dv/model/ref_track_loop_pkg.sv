@@ -56,6 +56,9 @@ package ref_track_loop_pkg;
   class ref_track_loop_channel;
     bit owned;
     task_num_t owner;
+    // Generation of the last switch event, started or not
+    bit switched;
+    generation_t switch_generation;
     fp32_t w;
     fp32_t a;
     fp32_t v;
@@ -81,7 +84,10 @@ package ref_track_loop_pkg;
     endfunction
 
     function void reset();
-      foreach (channels[channel]) channels[channel].owned = 0;
+      foreach (channels[channel]) begin
+        channels[channel].owned = 0;
+        channels[channel].switched = 0;
+      end
       foreach (gain_sets[set, k]) gain_sets[set][k] = page_reset_value(WordF1 + page_word_t'(k));
       record_sequence = 0;
       jobs = 0;
@@ -92,6 +98,48 @@ package ref_track_loop_pkg;
 
     function void abort(int channel);
       channels[channel].owned = 0;
+    endfunction
+
+    function void switch_event(int channel, generation_t generation);
+      channels[channel].switched = 1;
+      channels[channel].switch_generation = generation;
+    endfunction
+
+    // Milliseconds for which a job's rates stay in force: the next interval and the wait before it
+    // when the channel has switched to the other slot, else the packet's own length
+    function int rate_span(packet_t packet);
+      ref_track_loop_channel state = channels[int'(packet.channel)];
+      int channel = int'(packet.channel);
+      logic [31:0] integ;
+      logic [31:0] stage_word;
+      int data_ms;
+      int pilot_ms;
+      int combine;
+      int next_ms;
+      int phase;
+      int position;
+      int step;
+      if (!state.switched || state.switch_generation[0] == packet.generation[0]) return int'(packet.length_ms);
+
+      // Next length, with the stage overrides and the integration unit's rounding
+      integ = cfg.word(channel, state.switch_generation, PageIntegCtrl);
+      stage_word = cfg.word(channel, state.switch_generation, PageSeqStage);
+      data_ms = int'(integ[DataMsLsb+:DataMsWidth]);
+      pilot_ms = int'(integ[PilotMsLsb+:PilotMsWidth]);
+      combine = int'(integ[CombineLsb+:2]);
+      if (stage_word[StageDataMsLsb+:DataMsWidth] != 0) data_ms = int'(stage_word[StageDataMsLsb+:DataMsWidth]);
+      if (stage_word[StagePilotMsLsb+:PilotMsWidth] != 0) pilot_ms = int'(stage_word[StagePilotMsLsb+:PilotMsWidth]);
+      if (stage_word[StageCombineLsb+:StageCombineWidth] != 0)
+        combine = int'(stage_word[StageCombineLsb+:StageCombineWidth]);
+      next_ms = combine == int'(CombinePilot) ? ref_track_idu_pkg::pilot_length(pilot_ms)
+                                              : ref_track_idu_pkg::data_length(data_ms);
+
+      // Wait from the dump after the packet to the next interval start on that slot's grid
+      phase = int'(cfg.word(channel, state.switch_generation, PageSeqNhPhase) >> NhPhaseLsb) % (1 << NhPhaseWidth);
+      if (phase >= 20) phase -= 20;
+      position = int'((longint'(epoch_t'(packet.epoch + 1)) % 20 + longint'(phase)) % 20);
+      step = next_ms > 20 ? 20 : next_ms;
+      return next_ms + (step - position % step) % step;
     endfunction
 
     // Host write of one word of gain set 1 to 3
@@ -167,6 +215,11 @@ package ref_track_loop_pkg;
       fp32_t period;
       fp32_t reciprocal;
       fp32_t freq_error;
+      fp32_t span;
+      fp32_t span_length;
+      fp32_t span_keep;
+      fp32_t spread;
+      int span_ms;
       fp32_t a_new;
       fp32_t w_new;
       fp32_t v_new;
@@ -201,10 +254,28 @@ package ref_track_loop_pkg;
             ? fp32_scale(fp32_from_int(longint'(packet.dll_error)), -15) : Fp32Zero;
         len = fp32_from_int(longint'(packet.length_ms));
 
-        // Common head
+        // Spread of the PLL's proportional term over the time its rates stay in force
+        span_ms = rate_span(packet);
+        if (span_ms != int'(packet.length_ms)) begin
+          span = fp32_from_int(longint'(span_ms));
+          span_length = len;
+          span_keep = Fp32Zero;
+        end else begin
+          span = fp32_from_int(1);
+          span_length = Fp32Zero;
+          span_keep = fp32_from_int(1);
+        end
+
+        // Program heads
         period = mul(len, KMs);
-        reciprocal = rcp(period);
-        freq_error = mul(ef, reciprocal);
+        if (loop_type == int'(LoopFll)) begin
+          reciprocal = rcp(period);
+          freq_error = mul(ef, reciprocal);
+        end else begin
+          reciprocal = rcp(mul(period, span));
+          freq_error = mul(mul(ef, span), reciprocal);
+          spread = add(span_keep, mul(mul(period, span_length), reciprocal));
+        end
 
         // Carrier loop
         case (loop_type)
@@ -218,7 +289,7 @@ package ref_track_loop_pkg;
           int'(LoopPll2): begin
             fp32_t t1 = mul(gain(channel, generation, WordG2), ep);
             fp32_t t2 = mul(gain(channel, generation, WordFa1), freq_error);
-            fp32_t t3 = mul(gain(channel, generation, WordG1), ep);
+            fp32_t t3 = mul(mul(gain(channel, generation, WordG1), ep), spread);
             w_new = add(add(state.w, t1), t2);
             f = add(w_new, t3);
             a_new = state.a;
@@ -235,7 +306,7 @@ package ref_track_loop_pkg;
             t4 = mul(gain(channel, generation, WordFa1), freq_error);
             t5 = mul(period, a_new);
             w_new = add(add(add(state.w, t3), t4), t5);
-            t6 = mul(gain(channel, generation, WordG1), ep);
+            t6 = mul(mul(gain(channel, generation, WordG1), ep), spread);
             f = add(w_new, t6);
           end
         endcase

@@ -132,6 +132,7 @@ class chp_track_scoreboard extends chp_subscriber;
 
   virtual function void switch_event(switch_t item);
     int channel = int'(item.channel);
+    loop.switch_event(channel, item.generation);
     if (item.started) begin
       finish_old_task(channel);
       nco.start(channel, item.generation, item.task_num);

@@ -151,6 +151,11 @@ package chp_loop_pkg;
   localparam operand_t OperandHandoffLeft = 7'd93;
   localparam operand_t OperandHandoffPeriod = 7'd94;
 
+  // Spread of the PLL's proportional term: lenn + W, len and 0 at a change of length, else 1, 0, 1
+  localparam operand_t OperandSpan = 7'd95;
+  localparam operand_t OperandSpanLength = 7'd96;
+  localparam operand_t OperandSpanKeep = 7'd97;
+
   // Kalman constants: 1/3, 1/6, 1/20, f_L5^2 / 2 and 2 pi^2 f_L5^2
   localparam float_t ConstHalf = 32'h3F00_0000;
   localparam float_t ConstThird = 32'h3EAA_AAAB;

@@ -77,6 +77,7 @@ module chp_loop_sequencer
   localparam int unsigned SmallZeroWidth = $clog2(SmallWidth + 2);
   localparam int unsigned RecordSequenceWidth = 16;
   localparam logic [4:0] Nh20Chips = 5'd20;
+  localparam int unsigned SpanWidth = 8;
 
   localparam logic [31:0] CorrCtrlReset = page_reset_value(PageCorrCtrl);
 
@@ -137,6 +138,11 @@ module chp_loop_sequencer
   float_t operand_lead_1;
   float_t operand_tail;
   float_t operand_wait;
+  float_t operand_span;
+  float_t operand_span_length;
+  float_t operand_span_keep;
+  logic [SpanWidth-1:0] next_span;
+  logic spread;
   logic [NumChannels-1:0] kalman_active;
   logic job_kalman;
   program_address_t dispatch_program;
@@ -271,6 +277,9 @@ module chp_loop_sequencer
       OperandLength: return operand_length;
       OperandLengthNext: return next_read ? length_to_float(next_length) : operand_length;
       OperandWait: return operand_wait;
+      OperandSpan: return operand_span;
+      OperandSpanLength: return operand_span_length;
+      OperandSpanKeep: return operand_span_keep;
       OperandMs: return ConstMs;
       OperandRate: return ConstRate;
       OperandHz: return ConstHz;
@@ -455,6 +464,10 @@ module chp_loop_sequencer
     end
   end
 
+  // Spread the PLL's proportional term when the rates stay in force for other than one interval
+  assign next_span = SpanWidth'(next_length) + SpanWidth'(next_wait);
+  assign spread = next_read && next_span != SpanWidth'(current.packet.length_ms);
+
   // Replica weights of the Kalman step in half milliseconds, from the interval length
   assign short_interval = SmallWidth'(current.packet.length_ms);
 
@@ -637,6 +650,9 @@ module chp_loop_sequencer
         operand_length <= small_to_float(SmallWidth'(current.packet.length_ms), 0);
         operand_spacing <= small_to_float(SmallWidth'(current_spacing), SpacingFractionBits);
         operand_wait <= small_to_float(SmallWidth'(next_wait), 0);
+        operand_span <= spread ? small_to_float(SmallWidth'(next_span), 0) : ConstOne;
+        operand_span_length <= spread ? small_to_float(short_interval, 0) : FloatZero;
+        operand_span_keep <= spread ? FloatZero : ConstOne;
         if (current.packet.length_ms < 7'd2) begin
           operand_history_3 <= ConstHalf;
           operand_history_2 <= ConstHalf;
