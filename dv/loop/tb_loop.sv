@@ -1098,6 +1098,7 @@ module tb_loop;
   `include "tb_loop_gains.svh"
   `include "tb_loop_window.svh"
   `include "tb_loop_kalman_length.svh"
+  `include "tb_loop_pll_length.svh"
 
   endclass
 
@@ -1121,6 +1122,7 @@ module tb_loop;
           "gain_sets": bench.run_gain_sets();
           "window": bench.run_window();
           "kalman_length": bench.run_kalman_length();
+          "pll_length": bench.run_pll_length();
           default: bench.fail({"unknown mode ", mode});
         endcase
       end
