@@ -1355,6 +1355,11 @@ the program listing, the weight table nor the engine's length decoding. The test
 also checks the phase error, the code error and the phase lock detector of the integration unit
 (``cos 2 phi`` smoothed with a shift of 3, threshold 0.8 as at reset), from the 200th interval on,
 and prints the largest phase error in the first two intervals after each change.
+``loop_pll_length`` runs a 40 Hz PLL2 with FLL assist at 1 ms into a 10 Hz PLL3 at 20 ms and back,
+with each switch before the last packet of the old length and a wait of 10 ms before the first 20 ms
+interval. It checks every job against the reference functions, and the carrier word of the last job
+before each change against ``w' + G1 * ep * len / (lenn + W)`` in real arithmetic within 2 LSB. It
+also checks that the spread moves each of these words by more than 100 LSB.
 The tests run in ``make test``, and ``python3 scripts/run_tests.py loop_jitter loop_load``
 runs the two that measure these figures alone. The targets are the specification's.
 
