@@ -29,6 +29,9 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/regs/chp_regs_decode.sv" -match "*'addre
 lint_off -rule UNUSEDSIGNAL -file "*rtl/regs/chp_regs_decode.sv" -match "*'write_data'*"
 // The loop engine package holds constants for the programs and both store layouts, not all used by every module
 lint_off -rule UNUSEDPARAM -file "*rtl/loop/chp_loop_pkg.sv"
+// The loop operands take the whole packet and the slot words and read the fields of the job's steps
+lint_off -rule UNUSEDSIGNAL -file "*rtl/loop/chp_loop_operands.sv" -match "*'packet'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/loop/chp_loop_operands.sv" -match "*'cfg_read_data'*"
 // The record builder takes whole latches, and their active flag is checked before a latch is taken
 lint_off -rule UNUSEDSIGNAL -file "*rtl/timebase/chp_timebase_records.sv" -match "*'latch'*"
 // The IDU's event queue reports a full queue through push_ready, so its fill level is left unread

@@ -216,6 +216,21 @@ package chp_loop_pkg;
   localparam register_t RegCarrier = 5'd29;
   localparam register_t RegCodeDoppler = 5'd30;
 
+  // Steps of a job in the sequencer
+  typedef enum logic [3:0] {
+    SeqIdle,
+    SeqNextPhase,
+    SeqNextStage,
+    SeqNextInteg,
+    SeqSpacing,
+    SeqStage,
+    SeqControl,
+    SeqDecode,
+    SeqRun,
+    SeqFinish,
+    SeqEvent
+  } job_state_e;
+
   // Queue entry: a packet, or a seed carrying the switch's channel, generation and task
   localparam int unsigned ArrivalWidth = 16;
 

@@ -73,41 +73,13 @@ module chp_loop_sequencer
 );
 
   localparam int unsigned StateAddressWidth = $clog2(NumChannels * StateWords);
-  localparam int unsigned SmallWidth = 16;
-  localparam int unsigned SmallZeroWidth = $clog2(SmallWidth + 2);
   localparam int unsigned RecordSequenceWidth = 16;
-  localparam logic [4:0] Nh20Chips = 5'd20;
-  localparam int unsigned SpanWidth = 8;
 
-  localparam logic [31:0] CorrCtrlReset = page_reset_value(PageCorrCtrl);
-
-  typedef enum logic [3:0] {
-    SeqIdle,
-    SeqNextPhase,
-    SeqNextStage,
-    SeqNextInteg,
-    SeqSpacing,
-    SeqStage,
-    SeqControl,
-    SeqDecode,
-    SeqRun,
-    SeqFinish,
-    SeqEvent
-  } seq_state_e;
-
-  seq_state_e state;
+  job_state_e state;
   job_t current;
   logic current_handoff;
   logic current_slot;
-  logic next_read;
   logic next_read_now;
-  logic [DataMsWidth-1:0] next_data_ms;
-  logic [PilotMsWidth-1:0] next_pilot_ms;
-  logic [StageCombineWidth-1:0] next_combine;
-  logic [6:0] next_length;
-  logic [4:0] next_epoch_position;
-  logic [4:0] next_position;
-  logic [4:0] next_wait;
   logic killed;
   logic killed_now;
   logic [31:0] loop_ctrl;
@@ -126,23 +98,6 @@ module chp_loop_sequencer
   logic [NumChannels-1:0] owner_valid;
   task_num_t owner_task[NumChannels];
 
-  float_t operand_pll;
-  float_t operand_fll;
-  float_t operand_dll;
-  float_t operand_length;
-  float_t operand_spacing;
-  float_t operand_history_3;
-  float_t operand_history_2;
-  float_t operand_history_1;
-  float_t operand_lead_2;
-  float_t operand_lead_1;
-  float_t operand_tail;
-  float_t operand_wait;
-  float_t operand_span;
-  float_t operand_span_length;
-  float_t operand_span_keep;
-  logic [SpanWidth-1:0] next_span;
-  logic spread;
   logic [NumChannels-1:0] kalman_active;
   logic job_kalman;
   program_address_t dispatch_program;
@@ -174,68 +129,11 @@ module chp_loop_sequencer
   logic decode_supported;
   logic decode_kalman;
   loop_type_e decode_type;
-  logic [SmallWidth-1:0] short_interval;
-  logic [SpacingWidth-1:0] current_spacing;
   logic [StageOverrideWidth-1:0] current_override;
   logic [StageGainSetWidth-1:0] current_gain_set;
   logic gain_pick;
   float_t gain_value;
   float_t job_cfg_data;
-
-  // Exact conversion of a 16-bit field scaled by a power of two
-  function automatic float_t small_to_float(logic signed [SmallWidth-1:0] value,
-                                            int unsigned shift);
-    logic [SmallWidth:0] magnitude;
-    logic [SmallWidth-1:0] normalized;
-    logic [SmallZeroWidth-1:0] zeros;
-    magnitude = value[SmallWidth-1] ? -{value[SmallWidth-1], value} : {1'b0, value};
-    zeros = '0;
-    for (int i = 0; i <= SmallWidth; i++) begin
-      if (magnitude[i]) begin
-        zeros = SmallZeroWidth'(SmallWidth - i);
-      end
-    end
-    normalized = SmallWidth'(magnitude << zeros);
-    if (magnitude == '0) begin
-      return FloatZero;
-    end
-    return {
-      value[SmallWidth-1],
-      ExponentWidth'(ExponentBias + SmallWidth - shift) - ExponentWidth'(zeros),
-      normalized,
-      (FractionWidth - SmallWidth)'(0)
-    };
-  endfunction
-
-  // Interval length of a slot, with the stage overrides and the rounding of the integration unit
-  function automatic logic [6:0] interval_length(
-      logic [DataMsWidth-1:0] data_field, logic [PilotMsWidth-1:0] pilot_field,
-      logic [StageCombineWidth-1:0] combine_field, logic [DataMsWidth-1:0] data_override,
-      logic [PilotMsWidth-1:0] pilot_override, logic [StageCombineWidth-1:0] combine_override);
-    logic [DataMsWidth-1:0] data_ms;
-    logic [PilotMsWidth-1:0] pilot_ms;
-    logic [StageCombineWidth-1:0] combine;
-    data_ms  = data_override != '0 ? data_override : data_field;
-    pilot_ms = pilot_override != '0 ? pilot_override : pilot_field;
-    combine  = combine_override != '0 ? combine_override : combine_field;
-    return combine == 2'(CombinePilot) ? pilot_interval_ms(pilot_ms) : data_interval_ms(data_ms);
-  endfunction
-
-  // Binary32 of a supported interval length
-  function automatic float_t length_to_float(logic [6:0] length);
-    case (length)
-      7'd2: return 32'h4000_0000;
-      7'd4: return 32'h4080_0000;
-      7'd5: return 32'h40A0_0000;
-      7'd10: return 32'h4120_0000;
-      7'd20: return 32'h41A0_0000;
-      7'd40: return 32'h4220_0000;
-      7'd60: return 32'h4270_0000;
-      7'd80: return 32'h42A0_0000;
-      7'd100: return 32'h42C8_0000;
-      default: return ConstOne;
-    endcase
-  endfunction
 
   // Fetch one instruction ahead from a registered address. A jump (program start or dispatch) only
   // loads the address and fetches in the next cycle, so that neither the decode nor the issue
@@ -268,69 +166,30 @@ module chp_loop_sequencer
     end
   end
 
-  // Packet values, constants and global parameters among the operands
-  function automatic float_t special_value(operand_t operand);
-    case (operand)
-      OperandPll: return operand_pll;
-      OperandFll: return operand_fll;
-      OperandDll: return operand_dll;
-      OperandLength: return operand_length;
-      OperandLengthNext: return next_read ? length_to_float(next_length) : operand_length;
-      OperandWait: return operand_wait;
-      OperandSpan: return operand_span;
-      OperandSpanLength: return operand_span_length;
-      OperandSpanKeep: return operand_span_keep;
-      OperandMs: return ConstMs;
-      OperandRate: return ConstRate;
-      OperandHz: return ConstHz;
-      OperandEarlyRe: return clamp_sum(current.packet.early.re);
-      OperandEarlyIm: return clamp_sum(current.packet.early.im);
-      OperandPromptRe: return clamp_sum(current.packet.prompt.re);
-      OperandPromptIm: return clamp_sum(current.packet.prompt.im);
-      OperandLateRe: return clamp_sum(current.packet.late.re);
-      OperandLateIm: return clamp_sum(current.packet.late.im);
-      OperandSpacing: return operand_spacing;
-      OperandHistory3: return operand_history_3;
-      OperandHistory2: return operand_history_2;
-      OperandHistory1: return operand_history_1;
-      OperandLead2: return operand_lead_2;
-      OperandLead1: return operand_lead_1;
-      OperandTail: return operand_tail;
-      OperandHalf: return ConstHalf;
-      OperandThird: return ConstThird;
-      OperandSixth: return ConstSixth;
-      OperandEighth: return ConstEighth;
-      OperandTwentieth: return ConstTwentieth;
-      OperandOne: return ConstOne;
-      OperandClockWhite: return ConstClockWhite;
-      OperandClockWalk: return ConstClockWalk;
-      OperandMinusTwo: return ConstMinusTwo;
-      OperandHandoffEarly: return handoff_early;
-      OperandHandoffLate: return handoff_late;
-      OperandHandoffPeak: return handoff_peak;
-      OperandHandoffBelow: return handoff_below;
-      OperandHandoffAbove: return handoff_above;
-      OperandHandoffCarrier: return handoff_carrier;
-      OperandHandoffElapsed: return handoff_elapsed;
-      OperandHandoffHalf: return handoff_half;
-      OperandHandoffLeft: return handoff_left;
-      OperandDopplerGain: return ConstDopplerGain;
-      OperandCodeGain: return ConstCodeGain;
-      OperandCodeDoppler: return ConstCodeDoppler;
-      OperandChipScale: return ConstChipScale;
-      OperandCodeRate: return ConstCodeRate;
-      OperandHandoffPeriod: return ConstCodeChips;
-      default: begin
-        if (operand >= OperandGlobalFirst && operand < OperandGlobalFirst + operand_t'(GlobalCount)) begin
-          return globals[operand-OperandGlobalFirst];
-        end
-        return FloatZero;
-      end
-    endcase
-  endfunction
-
-  assign special_a = special_value(instruction.source_a);
-  assign special_b = special_value(instruction.source_b);
+  // Packet values, next interval and constants among the operands
+  chp_loop_operands operands (
+      .clk(clk),
+      .state(state),
+      .next_read_now(next_read_now),
+      .packet(current.packet),
+      .control_read(control_read),
+      .dll_enable(loop_ctrl[DllEnableBit]),
+      .cfg_read_data(cfg_read_data),
+      .globals(globals),
+      .handoff_early(handoff_early),
+      .handoff_late(handoff_late),
+      .handoff_peak(handoff_peak),
+      .handoff_below(handoff_below),
+      .handoff_above(handoff_above),
+      .handoff_carrier(handoff_carrier),
+      .handoff_elapsed(handoff_elapsed),
+      .handoff_half(handoff_half),
+      .handoff_left(handoff_left),
+      .source_a(instruction.source_a),
+      .source_b(instruction.source_b),
+      .special_a(special_a),
+      .special_b(special_b)
+  );
 
   chp_loop_datapath datapath (
       .clk(clk),
@@ -464,13 +323,6 @@ module chp_loop_sequencer
     end
   end
 
-  // Spread the PLL's proportional term when the rates stay in force for other than one interval
-  assign next_span = SpanWidth'(next_length) + SpanWidth'(next_wait);
-  assign spread = next_read && next_span != SpanWidth'(current.packet.length_ms);
-
-  // Replica weights of the Kalman step in half milliseconds, from the interval length
-  assign short_interval = SmallWidth'(current.packet.length_ms);
-
   always_comb begin
     loop_ctrl = control_read ? cfg_read_data : '0;
   end
@@ -590,43 +442,8 @@ module chp_loop_sequencer
         current <= job;
         current_handoff <= !job_valid;
         current_slot <= job.packet.generation[0];
-        next_read <= next_read_now;
         control_read <= job_valid
                         && (job.seed || filled[job.packet.channel][job.packet.generation[0]]);
-      end
-      SeqNextPhase: begin
-        next_epoch_position <= epoch_mod20(current.packet.epoch + 1'b1);
-      end
-      SeqNextStage: begin
-        logic [4:0] phase;
-        logic [5:0] position;
-        phase = cfg_read_data[NhPhaseLsb+:NhPhaseWidth];
-        if (phase >= Nh20Chips) phase = phase - Nh20Chips;
-        position = 6'(next_epoch_position) + 6'(phase);
-        if (position >= 6'(Nh20Chips)) position = position - 6'(Nh20Chips);
-        next_position <= 5'(position);
-      end
-      SeqNextInteg: begin
-        next_data_ms  <= cfg_read_data[StageDataMsLsb+:DataMsWidth];
-        next_pilot_ms <= cfg_read_data[StagePilotMsLsb+:PilotMsWidth];
-        next_combine  <= cfg_read_data[StageCombineLsb+:StageCombineWidth];
-      end
-      SeqSpacing: begin
-        if (next_read) begin
-          next_length <= interval_length(
-              cfg_read_data[DataMsLsb+:DataMsWidth],
-              cfg_read_data[PilotMsLsb+:PilotMsWidth],
-              cfg_read_data[CombineLsb+:StageCombineWidth],
-              next_data_ms,
-              next_pilot_ms,
-              next_combine
-          );
-        end
-      end
-      SeqStage: begin
-        current_spacing <= control_read ? cfg_read_data[SpacingLsb+:SpacingWidth]
-                                        : CorrCtrlReset[SpacingLsb+:SpacingWidth];
-        next_wait <= next_read ? interval_wait_ms(next_position, next_length) : '0;
       end
       SeqControl: begin
         current_override <= control_read ? {
@@ -638,36 +455,6 @@ module chp_loop_sequencer
         stale <= decode_stale;
         unsupported <= !decode_stale && !decode_supported;
         record_enable <= !current_handoff && !current.seed && loop_ctrl[LoopRecordBit];
-        operand_pll <= current.packet.disc_valid.pll ? small_to_float(
-            current.packet.pll_error, PllErrorShift
-        ) : FloatZero;
-        operand_fll <= current.packet.disc_valid.fll ? small_to_float(
-            current.packet.fll_error, FllErrorShift
-        ) : FloatZero;
-        operand_dll <= current.packet.disc_valid.dll && loop_ctrl[DllEnableBit] ? small_to_float(
-            current.packet.dll_error, DllErrorShift
-        ) : FloatZero;
-        operand_length <= small_to_float(SmallWidth'(current.packet.length_ms), 0);
-        operand_spacing <= small_to_float(SmallWidth'(current_spacing), SpacingFractionBits);
-        operand_wait <= small_to_float(SmallWidth'(next_wait), 0);
-        operand_span <= spread ? small_to_float(SmallWidth'(next_span), 0) : ConstOne;
-        operand_span_length <= spread ? small_to_float(short_interval, 0) : FloatZero;
-        operand_span_keep <= spread ? FloatZero : ConstOne;
-        if (current.packet.length_ms < 7'd2) begin
-          operand_history_3 <= ConstHalf;
-          operand_history_2 <= ConstHalf;
-          operand_history_1 <= FloatZero;
-          operand_lead_2 <= ConstHalf;
-          operand_lead_1 <= ConstOne;
-          operand_tail <= FloatZero;
-        end else begin
-          operand_history_3 <= FloatZero;
-          operand_history_2 <= small_to_float(short_interval + SmallWidth'(2), 1);
-          operand_history_1 <= small_to_float(short_interval - SmallWidth'(2), 1);
-          operand_lead_2 <= FloatZero;
-          operand_lead_1 <= small_to_float(short_interval + SmallWidth'(2), 1);
-          operand_tail <= small_to_float(short_interval, 1);
-        end
         dispatch_program <= decode_dispatch;
         job_kalman <= !current_handoff && !current.seed && (decode_kalman || kalman_active[current.packet.channel]);
       end

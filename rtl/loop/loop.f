@@ -9,6 +9,7 @@ rtl/loop/chp_loop_cfg_store.sv
 rtl/loop/chp_loop_queue.sv
 rtl/loop/chp_loop_control.sv
 rtl/loop/chp_loop_datapath.sv
+rtl/loop/chp_loop_operands.sv
 rtl/loop/chp_loop_sequencer.sv
 rtl/loop/chp_loop_csr.sv
 rtl/loop/chp_loop_handoff.sv
