@@ -1463,9 +1463,10 @@ runs the two that measure these figures alone. The targets are the specification
    * - Standard cells of ``chp_loop`` with the Kalman program at full size (48 channels), SRAM
        macros excluded
      - 50,000
-     - 57,355 (7,551 flops), over the budget. 48,185 cells before the three global gain sets, the
-       next-length rule and the wait rule. The register block takes 8,435 cells with the gain sets,
-       the sequencer 33,127, the handoff unit 6,770 and the queue 4,061
+     - 58,271 (7,596 flops), over the budget. 57,355 cells before the spread of the proportional
+       term, and 48,185 before the three global gain sets, the next-length rule and the wait rule.
+       The register block takes 8,517 cells with the gain sets, the sequencer 33,849 (the operands
+       5,481 of them), the handoff unit 6,767 and the queue 4,114
      - ``make synth_unit UNIT=chp_loop``
 
 The Kalman filter's jitter is above the PLL's because the reset ``h0`` and ``h-2`` describe a
