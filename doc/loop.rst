@@ -1095,11 +1095,14 @@ A job reads its slot over its whole length: ``PageCorrCtrl``, ``PageSeqStage`` a
 in the three cycles after it is taken (after the two reads of the next slot, see `Next interval`_),
 and the gains and Kalman words when its program loads them,
 up to the end of the job. Every field that a job uses is therefore taken from the slot of its
-packet's generation as the slot stood when the job was taken. The two words of the next slot are
-not held, because that slot is the active one, which a commit does not write while the channel runs. To keep it so, from the cycle a job is
-taken until it ends, the engine holds ``cfg.ready`` low for a ``CfgWrite`` of a kept word or a
-``CfgCopy`` addressed to that channel and slot, and it takes no job whose slot a copy is still
-writing. A write held in this way applies to the next job that reads the slot. A commit writes the
+packet's generation as the slot stood at the end of the cycle in which the job was taken. The two
+words of the next slot are not held, because that slot is the active one, which a commit does not
+write while the channel runs. To keep it so, from the cycle after a job is taken until it ends, the
+engine holds ``cfg.ready`` low for a ``CfgWrite`` of a kept word or a ``CfgCopy`` addressed to that
+channel and slot, and it takes no job whose slot a copy is still writing or starts to write in the
+same cycle. A write accepted in the take cycle lands before the job's first read, so the hold
+starts one cycle later and comes from registers only, which keeps the queue's SRAM output out of
+the path to ``cfg.ready``. A write held in this way applies to the next job that reads the slot. A commit writes the
 pending slot, which no job of the active generation reads, so a commit that lands around the decode
 of such a job is never held and changes only the jobs of the new generation. The hold ends at once
 when the job's channel is aborted, because such a job writes nothing.

@@ -204,8 +204,8 @@ task automatic window_word(int offset, int decode_delay, inout int unsigned chec
   join
   wait_idle();
 
-  // A write taken before the job was taken applies to it, a later one never does
-  landed_first = window_access_cycles[0] < window_take_cycle;
+  // A write taken before the job or in its take cycle applies to it, a later one never does
+  landed_first = window_access_cycles[0] <= window_take_cycle;
   write_offset = int'(window_access_cycles[0]) - int'(window_decode_cycle);
   if (landed_first) begin
     if (!expected_new.fault) begin

@@ -30,6 +30,8 @@ module chp_loop
   channel_t cfg_lock_channel;
   logic cfg_lock_slot;
   logic cfg_lock_copying;
+  channel_t cfg_take_channel;
+  logic cfg_take_slot;
   logic [NumChannels-1:0][1:0] filled;
   logic [NumChannels-1:0][1:0] pair;
   logic [NumChannels-1:0] switch_slot;
@@ -103,6 +105,8 @@ module chp_loop
       .lock_valid(cfg_lock_valid),
       .lock_channel(cfg_lock_channel),
       .lock_slot(cfg_lock_slot),
+      .take_channel(cfg_take_channel),
+      .take_slot(cfg_take_slot),
       .lock_copying(cfg_lock_copying),
       .filled(filled),
       .pair(pair)
@@ -169,6 +173,8 @@ module chp_loop
       .cfg_lock_valid(cfg_lock_valid),
       .cfg_lock_channel(cfg_lock_channel),
       .cfg_lock_slot(cfg_lock_slot),
+      .cfg_take_channel(cfg_take_channel),
+      .cfg_take_slot(cfg_take_slot),
       .cfg_lock_copying(cfg_lock_copying),
       .abort_valid(ctrl.abort_valid),
       .abort_channel(ctrl.abort_channel),

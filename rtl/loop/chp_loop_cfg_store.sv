@@ -21,6 +21,10 @@ module chp_loop_cfg_store
     input  logic     lock_valid,
     input  channel_t lock_channel,
     input  logic     lock_slot,
+
+    // Slot of the job that may be taken, which must wait for a copy into it
+    input  channel_t take_channel,
+    input  logic     take_slot,
     output logic     lock_copying,
 
     output logic [NumChannels-1:0][1:0] filled,
@@ -46,6 +50,7 @@ module chp_loop_cfg_store
   logic accept;
   logic fill_needed;
   logic fill_start;
+  logic copy_start;
   logic copy_active;
   logic copy_from_reset;
   channel_t copy_channel;
@@ -110,8 +115,11 @@ module chp_loop_cfg_store
   assign locked = cfg.valid && lock_valid && cfg.access.channel == lock_channel
                   && cfg.access.slot == lock_slot && (cfg.access.op == CfgCopy || map_valid);
 
-  // Keep a job off a slot that a copy is still writing
-  assign lock_copying = copy_active && copy_channel == lock_channel && copy_slot == lock_slot;
+  // Keep a job off a slot that a copy is still writing or starts to write in this cycle
+  assign copy_start = (accept && cfg.access.op == CfgCopy) || fill_start;
+  assign lock_copying = (copy_active && copy_channel == take_channel && copy_slot == take_slot)
+                        || (copy_start && cfg.access.channel == take_channel
+                            && cfg.access.slot == take_slot);
 
   // Fill a slot with reset values before its first write. An idle-channel commit writes the active
   // slot without a copy, and the next start copies that slot forward.
@@ -157,7 +165,7 @@ module chp_loop_cfg_store
   end
 
   always_ff @(posedge clk) begin
-    if ((accept && cfg.access.op == CfgCopy) || fill_start) begin
+    if (copy_start) begin
       copy_channel <= cfg.access.channel;
       copy_slot <= cfg.access.slot;
       copy_read_count <= '0;

@@ -26,6 +26,8 @@ module chp_loop_sequencer
     output logic                               cfg_lock_valid,
     output channel_t                           cfg_lock_channel,
     output logic                               cfg_lock_slot,
+    output channel_t                           cfg_take_channel,
+    output logic                               cfg_take_slot,
     input  logic                               cfg_lock_copying,
 
     input logic     abort_valid,
@@ -339,19 +341,16 @@ module chp_loop_sequencer
   assign handoff_finish = state == SeqFinish && current_handoff;
   assign handoff_fault = fault;
 
-  // Lock the job's slot from the cycle the job is taken until it ends
-  always_comb begin
-    cfg_lock_valid = 1'b0;
-    cfg_lock_channel = current.packet.channel;
-    cfg_lock_slot = current_slot;
-    if (state == SeqIdle) begin
-      cfg_lock_valid = job_valid;
-      cfg_lock_channel = job.packet.channel;
-      cfg_lock_slot = job.packet.generation[0];
-    end else if (state != SeqEvent) begin
-      cfg_lock_valid = !current_handoff && !killed_now;
-    end
-  end
+  // Lock the job's slot from the cycle after the job is taken until it ends. The lock comes from
+  // registers only, because the queue's SRAM output is too late for the configuration bus's ready,
+  // and a write that lands in the take cycle comes before every read of the job.
+  assign cfg_lock_valid = state != SeqIdle && state != SeqEvent && !current_handoff && !killed_now;
+  assign cfg_lock_channel = current.packet.channel;
+  assign cfg_lock_slot = current_slot;
+
+  // Keep the job at the queue's head off a slot that a copy is writing or starts to write
+  assign cfg_take_channel = job.packet.channel;
+  assign cfg_take_slot = job.packet.generation[0];
 
   // Read the next interval's length when the channel has switched past the packet's generation
   assign next_read_now = job_valid && !job.seed && filled[job.packet.channel][!job.packet.generation[0]]
