@@ -383,6 +383,71 @@ reaches the same case, marked "in CI".
      - ``seq_search_withdrawn`` (a timeout while the request waits at the port, a release and a host
        retask while it runs, an abort while it waits, a second search while a withdrawn one runs,
        each answered above threshold with ``AutoHandoff`` set), ``cascade_nh20_timeout_short``
+   * - TR-23
+     - A 40 Hz PLL2 with FLL assist at 1 ms was committed to a 10 Hz PLL3 at 20 ms, with the switch
+       10 ms before the next 20 ms interval. The last 1 ms job's ``G1 * ep`` stayed in force for the
+       wait and the whole 20 ms interval, 30 times the interval it was sized for, and a float model of
+       the loop equations gave about twice the phase error in that interval (0.039 against 0.020
+       cycle rms at 31 dB-Hz).
+     - high
+     - A PLL job that reads the next slot and finds ``lenn + W`` different from ``len`` scales
+       ``G1 * ep`` by ``len / (lenn + W)``, from the reciprocal that also gives ``ef / T``, so a job
+       without a change is bit-identical. The integrator, FLL-assist and DLL terms keep ``T`` (loop
+       document, Proportional term at a change of length).
+     - ``loop_pll_length`` (both changes against real arithmetic and the reference functions),
+       ``loop_function``, ``retune_kalman_length``, ``retune_pll_length`` (seeds 2112 to 2114, all three
+       locks through both changes)
+   * - TR-24
+     - A narrow search request withdrawn while offered or running (search timeout, host handoff,
+       retask, release, abort) kept the acquisition engine busy to its end, about 20 ms at full size,
+       and host acquisition commands were refused with ``AcqErrorBusy`` meanwhile.
+     - medium
+     - The sequencer sends a cancel naming the channel on ``acq_cancels`` in the cycle after the
+       withdrawal. The engine takes an offered request off its port without running it, or ends a
+       running one and is idle 4 cycles after the cancel. An answer already being reported goes out
+       and is dropped with ``ResultDropped``, and a host job is never ended (sequencer document,
+       Narrow search, and acquisition document).
+     - ``seq_search_withdrawn``, ``seq_random``, ``seq_random_second_seed``, ``acq_request_cancel``,
+       ``top_search_cancel``, and the cancel assertions of both checkers
+   * - TR-25
+     - After an acquisition soft reset dropped a running request, a host job's result naming that
+       channel was taken as the dropped request's answer, and after a search timeout it was dropped
+       instead of starting an automatic handoff. A host result that ended a pending search also left
+       that channel's unsent request queued, and it was later sent as a live request.
+     - medium
+     - Every result carries ``from_request`` (also flag bit 3 of the acquisition record). The
+       sequencer takes only a request's result that names the channel of its latest request not
+       withdrawn as the answer, and sends host results to the stage table. Every transition that
+       clears the search-pending bit drops an unsent request.
+     - ``seq_search_soft_reset`` (fails with the old order rule), ``seq_random``, ``acq_request``,
+       ``acq_request_cancel``, ``acq_blank_capture``, ``top_search_tag``
+   * - TR-26
+     - The IDU's CORDIC was an unrolled pipeline of 16 stages (14,301 cells) for seven operations a
+       job, against the plan's rule that a unit taking an item every few cycles shares its
+       arithmetic. On a ring of stages, a DLL operation issued in job cycle 27 meets the prompt issue
+       of a job that starts exactly 32 cycles later, and that operation would be lost.
+     - medium
+     - The CORDIC runs eight stages twice with the same iterations, widths and rounding, and its
+       result latency stays at 20 cycles. The DLL takes the late magnitude from the CORDIC output and
+       issues in job cycle 26, so a job's issues lie within 24 cycles and are never 8 apart. The
+       checker asserts ``a_cordic_ring``, and ``a_sums_complete`` asserts that no reader takes a
+       partial integration sum (tracking document).
+     - ``idu_cordic`` (200,000 operations against the bit-exact model), ``idu_random``,
+       ``idu_single_random``, ``track_load48`` (each assertion fired on a copy with the fault planted)
+   * - TR-27
+     - ``make synth`` of the single build on this release's tree missed setup at the slow corner by
+       3.17 ns after ``repair_design`` (1,725 ns total, 1,510 endpoints). The sequencer decided from its
+       state SRAM's output in the same cycle (5.2 ns access) into the anchor store, the acquisition
+       engine's result port and its own registers, and the loop engine locked a job's slot from its
+       queue SRAM's output, which reached the configuration bus's ``ready`` and through it the
+       register file's AXI decode. Unit synthesis reports no timing, so neither was seen earlier.
+     - high
+     - The sequencer holds the channel state in a register loaded in the first cycle after the read.
+       The loop engine locks the slot from registers from the cycle after the take, and keeps the job
+       off a copy that starts in the take cycle. A write accepted in the take cycle lands before the
+       job's first read (loop document, Jobs).
+     - ``make synth`` (setup after ``repair_design``), ``seq_random``, ``loop_commit_window`` (a write
+       in the take cycle now applies to the job), ``loop_function``
    * - VR-5
      - With a 20 ms pull-in, channel 5's narrow search request waited behind channel 3's search,
        which the acquisition document allows, and ``cascade_nh20_timeout`` checked the requests 1 ms

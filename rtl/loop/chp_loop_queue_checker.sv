@@ -6,7 +6,9 @@ module chp_loop_queue_checker #(
     input logic                   clk,
     input logic                   rst,
     input logic [NumChannels-1:0] queued,
-    input logic [            6:0] queued_count
+    input logic [            6:0] queued_count,
+    input logic                   order_push_valid,
+    input logic                   order_push_ready
 );
 
   logic checking;
@@ -28,6 +30,11 @@ module chp_loop_queue_checker #(
   assert property (@(posedge clk) disable iff (!checking) queued_count == 7'($countones(queued)))
   else $error("%m: %0d channels counted, %0d queued", queued_count, $countones(queued));
 
+  // Check that no channel is pushed into a full order FIFO, because a seed cannot wait
+  a_order_room :
+  assert property (@(posedge clk) disable iff (!checking) order_push_valid |-> order_push_ready)
+  else $error("%m: channel pushed into a full order FIFO");
+
 endmodule
 
 bind chp_loop_queue chp_loop_queue_checker #(
@@ -36,5 +43,7 @@ bind chp_loop_queue chp_loop_queue_checker #(
     .clk(clk),
     .rst(rst),
     .queued(queued),
-    .queued_count(queued_count)
+    .queued_count(queued_count),
+    .order_push_valid(order_push_valid),
+    .order_push_ready(order_push_ready)
 );

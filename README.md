@@ -282,17 +282,17 @@ Targets missed:
 
 Known weaknesses:
 
-- The IDU's CORDIC is a fully unrolled pipeline of 16 stages (14,301 cells) that takes seven
-  operations a job, so it does not share its stages as the plan's area rule asks. Sharing them would
-  move the fixed result latency of 20 cycles and lengthen the job. The integration sums now share
-  eight adders over window cycles 5 to 8, and their state holds partial sums in cycles 6 to 8, which
-  nothing reads then but no assertion checks. `chp_loop_sequencer.sv` has about 745 lines, past the
-  split guide of the requirements.
-- A narrow search request whose channel stopped waiting for it still occupies the acquisition
-  engine until it ends (about 20 ms), because an offered request cannot be withdrawn, and host
-  acquisition commands are refused with `AcqErrorBusy` meanwhile. Its result is dropped. After an
-  acquisition soft reset drops a running request, the next result that names the channel is taken
-  as that request's answer (sequencer document, Narrow search).
+- The IDU's CORDIC passes every operation twice through eight stages (8,867 cells against 14,301
+  unrolled) with a result latency of 20 cycles. It refuses an operation in the cycle one returns to
+  its first stage, so the job schedule never issues two operations 8 cycles apart, which leaves no
+  spare cycle in the DLL chain (the checker asserts the rule). The integration sums share eight
+  adders over window cycles 5 to 8, and the checker asserts that neither the job hand-off nor the
+  state write reads a partial sum.
+- A narrow search request whose channel stops waiting for it is cancelled, and the acquisition
+  engine is free 4 cycles later (`acq_request_cancel`). An answer that was already being reported
+  when the cancel arrived still reaches the sequencer and is dropped with `SeqStatus.ResultDropped`.
+  After an acquisition soft reset, the sequencer still counts the dropped request as running until
+  the channel's timeout or a host result, and the cancel it then sends is ignored.
 - The heading checks have little margin on some noise draws. On an earlier tree of this release,
   whose testbench drew other noise, `heading_pairs` gave a worst pair error of 0.0541 cycle against
   its limit of 0.06, on pair 2/3 a few ms after the pairing commit while channel 2 was still in FLL
@@ -313,17 +313,13 @@ Known weaknesses:
   reacquisition start 20 ms later than a lead of 45 ms would. The IDU's NH20 search still decides
   just after the correlator's NH20 boundary, so a tracking step 0 that changes the coherent length
   would again lose one NH20 period.
-- A PLL or FLL-assisted PLL job before a change from 1 ms to 20 ms leaves its proportional phase
-  correction in force for the wait up to the next interval and the first 20 ms interval, as the
-  Kalman step did before its fix. A float model of the loop equations gives about twice the phase
-  error in that interval (0.039 against 0.020 cycle rms at 31 dB-Hz). `retune_pll_length` (a 40 Hz
-  PLL2 with FLL assist going to a 10 Hz PLL3 at 20 ms and back) passed in the last `make regress`,
-  but with the same seed on an earlier tree of this release, whose testbench drew other noise, it
-  lost phase lock in the second 20 ms record and in 11 of the 12 1 ms records after the return, and
-  a PLL2 kept at 20 ms lost lock in the same way with both switches on the interval grid. The lock of
-  a PLL across a change of length therefore depends on the noise and the timing of the commit, as
-  `cascade_track`'s does. A rule that scales the proportional term by the length over the length
-  plus the wait was worked out but not built.
+- A PLL job spreads its proportional term over the wait and the next interval when it sees a change
+  of coherent length (loop document, Proportional term at a change of length), but the DLL's
+  `D1 * ed` is not spread, so the last job before a change from 1 ms to 20 ms applies its code
+  correction for up to 39 times the interval it was sized for, and the frequency integrator's step
+  `T * a'` leaves out the wait (0.2 Hz at 20 Hz/s and a 10 ms wait). A change that the job does not
+  see is not spread. `retune_pll_length` held all three locks through both changes on seeds 2112,
+  2113 and 2114.
 - A change from 20 ms back to 1 ms that does not meet the interval grid cannot use the wait rule,
   because the last 20 ms job runs before the switch. Aligning the correlator's NH20 hold with the
   integration unit's grid would cover it. `retune_kalman_length` holds all three locks through such
@@ -334,6 +330,16 @@ Known weaknesses:
   held for a running job's slot can stall the configuration bus for up to one Kalman step (about
   550 cycles). The Kalman prediction spans assume adjoining intervals, so an interval that the IDU
   discards leaves a gap that the span does not include.
+- The loop engine's order FIFO (96 entries for 48 channels) takes a seed without looking at its
+  ready, so a seed pushed while it is full would lose its entry and the job would never run. Filling
+  it needs about 48 stale entries from aborts while it is not popped, which no test reaches. The
+  queue checker asserts that no channel is pushed into a full order FIFO. `loop_jitter_short` draws
+  its noise from the generator that the SRAM models' random initial contents also use, so a RAM
+  macro added to `tb_loop` moves its 31 dB-Hz point (1.36 dB against its limit of 1.0 dB with an
+  order FIFO in a macro, which was therefore not kept).
+- `make synth_unit` reports no timing, so a path between units, or one inside a unit that only the
+  full build times, is seen only by `make synth` (the sequencer and loop engine paths of review row
+  TR-27 were found that way).
 - `cascade_satellite_off` raises the code lock threshold to 32 dB-Hz, at which the channel does not
   reach code lock in coarse mode, so the lock seen to drop is the frequency lock. Its channel goes
   from the NH20 timeout to loss, a narrow search and its timeout, as the sequencer document gives
