@@ -257,7 +257,7 @@ channel's request. The engine takes a cancel in every cycle outside hardware res
 sequencer request of that channel as follows.
 
 - A request that is offered on ``acq_requests`` is taken in the cycle of the cancel and is not run,
-  even while a host job runs. A cancel that arrives during the acquisition soft reset is kept, and
+  even while a host job or another channel's request runs. A cancel that arrives during the acquisition soft reset is kept, and
   the request is taken and dropped in the first cycle after the soft reset.
 - A request that runs is stopped in the cycle of the cancel. The engine drops ``acquire``, which
   also ends a capture for the request, and holds the FFT, the pass source, the sink, the spectrum

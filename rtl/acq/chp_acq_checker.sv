@@ -98,9 +98,10 @@ module chp_acq_checker
   assert property (@(posedge clk) disable iff (!checking || soft_reset)
                    cancel_valid && engine_busy && !request_running |=> !flush)
   else $error("%m: host job ended by a cancel");
+  // A request already running behind the dropped offer keeps running, so only a new start fails
   a_cancelled_offer_dropped :
   assert property (@(posedge clk) disable iff (!checking || soft_reset)
-                   requests_valid && requests_ready && cancel_offer |=> !request_running)
+                   requests_valid && requests_ready && cancel_offer |=> !$rose(request_running))
   else $error("%m: cancelled request started");
   a_offer_cancel_taken :
   assert property (@(posedge clk) disable iff (!checking || soft_reset)
