@@ -19,6 +19,8 @@ package chp_search_tests;
 
   localparam int unsigned CancelCycles = 40_000;
   localparam int unsigned CyclesPerSample = 4;
+  localparam int unsigned StartLeadCycles = SamplesPerMs * CyclesPerSample;
+  localparam int unsigned CommitHoldCycles = 22 * SamplesPerMs * CyclesPerSample;
   localparam int unsigned SeqRecordSource = 6;
   localparam int unsigned SeqCommandHandoff = 1;
   localparam int unsigned SeqCommandRelease = 2;
@@ -471,6 +473,7 @@ package chp_search_tests;
     int mark;
     int index;
     int starts_before;
+    int waited;
     logic [31:0] status;
     logic [31:0] control;
     logic [31:0] value;
@@ -509,6 +512,16 @@ package chp_search_tests;
                   && !bench.stages.changes[index].search_pending, "release does not make the channel manual");
     end
 
+    // Wait for the release's manual word to complete. It changes the coherent lengths, so it is held
+    // for an NH20 boundary, and a start queued behind it would miss its start sample.
+    for (waited = 0; waited < CommitHoldCycles; waited += 1_000) begin
+      env.host.read_ok(RegChannelStatusBase + 16'(bench.channel * 4), value);
+      if (!value[ChannelCommitBit]) break;
+      env.cycles(1_000);
+    end
+    chp_report::info(name, $sformatf("manual word completed %0d cycles after the release", waited));
+    bench.check(waited < CommitHoldCycles, "manual word of the release still in progress");
+
     // Search in a job named to the channel, while the capture fills
     mark = bench.stages.changes.size();
     starts_before = bench.starts.writes;
@@ -525,7 +538,14 @@ package chp_search_tests;
                   && bench.stages.changes[index].new_stage == int'(StageHandoff),
                   "named-result record does not go from manual to handoff");
       bench.wait_cause(CauseHandoffDone, index, 200_000, index);
-      env.cycles(10_000);
+
+      // Wait for the start's carrier write, which must come before the start sample, one
+      // SeqStartLead after the handoff request
+      for (waited = 0; waited < StartLeadCycles && bench.starts.writes == starts_before; waited += 1_000) begin
+        env.cycles(1_000);
+      end
+      chp_report::info(name, $sformatf("waited %0d cycles for the start carrier write after the handoff record", waited));
+      env.cycles(1_000);
       bench.check(bench.starts.writes == starts_before + 1, $sformatf("%0d starts after the named host search",
                                                                       bench.starts.writes - starts_before));
       chp_report::info(name, $sformatf("start carrier word %0d, peak frequency word %0d", $signed(bench.starts.carrier),
