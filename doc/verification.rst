@@ -328,11 +328,12 @@ Tests
      - small
      - The same path to a narrow search, then an acquisition soft reset 1,000 to 100,000 cycles into
        its search (SLVERR while set, the engine idle after it) and a release of the channel (cause
-       20). A host search of the satellite's bin in a job named to the channel must reach the host,
-       with the result registers and records carrying the channel and named flag and peak 0 at the
-       satellite's code phase. The sequencer must take it as a host job's result and hand the manual
-       channel off by the named-result row (cause 2, then cause 3 with the start's carrier word
-       within 4 LSB of ``AcqPeakFreq``), with ``ResultDropped`` clear
+       20). The bench waits up to 22 ms for the release's manual word to complete, because it is held
+       for an NH20 boundary. A host search of the satellite's bin in a job named to the channel must
+       reach the host, with the result registers and records carrying the channel and named flag and
+       peak 0 at the satellite's code phase. The sequencer must take it as a host job's result and
+       hand the manual channel off by the named-result row (cause 2, then cause 3, and within 1 ms the
+       start's carrier word within 4 LSB of ``AcqPeakFreq``), with ``ResultDropped`` clear
 
 Tracking path and record DMA
 ----------------------------
