@@ -446,8 +446,11 @@ reaches the same case, marked "in CI".
        The loop engine locks the slot from registers from the cycle after the take, and keeps the job
        off a copy that starts in the take cycle. A write accepted in the take cycle lands before the
        job's first read (loop document, Jobs).
-     - ``make synth`` (setup after ``repair_design``), ``seq_random``, ``loop_commit_window`` (a write
-       in the take cycle now applies to the job), ``loop_function``
+     - ``make synth`` (setup after ``repair_design``: met in the register file, the loop engine and
+       the acquisition engine, still missed by 2.89 ns on 363 endpoints of the sequencer, whose
+       decision chain from its stage registers is too long for one cycle, listed in the README),
+       ``seq_random``, ``loop_commit_window`` (a write in the take cycle now applies to the job),
+       ``loop_function``
    * - VR-5
      - With a 20 ms pull-in, channel 5's narrow search request waited behind channel 3's search,
        which the acquisition document allows, and ``cascade_nh20_timeout`` checked the requests 1 ms
@@ -455,3 +458,14 @@ reaches the same case, marked "in CI".
      - low
      - The test waits up to 40 ms for the engine to take each request and prints where it was taken.
      - ``cascade_nh20_timeout_short`` (20 ms pull-in, in CI), ``cascade_nh20_timeout`` (40 ms)
+   * - VR-6
+     - ``top_search_cancel`` dropped an offered request while another channel's request ran, and the
+       acquisition checker's ``a_cancelled_offer_dropped`` fired because it required no request to
+       run after a dropped offer. ``top_search_tag`` waited 10,000 cycles for the handoff's start,
+       which queued behind the release's manual word, held 17.3 ms for an NH20 boundary because it
+       changes the coherent lengths.
+     - low
+     - The assertion now requires that no request starts in the cycle after a dropped offer. The test
+       waits for the channel's commit to complete after the release and then allows one start lead
+       for the carrier write (sequencer document, Handoff start).
+     - ``top_search_cancel``, ``top_search_tag``

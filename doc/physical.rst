@@ -401,8 +401,8 @@ Layout results
 
 The layouts below were run on the RTL of this release, two units at a time with two threads each,
 under ``nice`` on a machine that test runs kept loaded with 12 to 24 runnable processes.
-``chp_timebase`` and ``chp_fe`` pass every check, and ``chp_snapshot`` is routed without a
-violation but misses setup and hold at the slow corner and hold at the fast corner. The figures of a completed run are read from
+``chp_timebase`` and ``chp_fe`` pass every check, and ``chp_snapshot`` and ``chp_fec`` are routed
+without a violation but miss setup and hold. The figures of a completed run are read from
 ``6_layout_checks.rpt`` by ``syn/layout_report.py``, with the final parasitics, and the router's
 DRC count from ``5_route_drc.rpt``. For a run that did not complete, the table gives the furthest
 step and the slack after global routing, with parasitics estimated from the global routes.
@@ -454,20 +454,46 @@ step and the slack after global routing, with parasitics estimated from the glob
      - 0
      - 0
      - Passes, 1 h 4 min of flow steps (stopped after fill and picked up for the final report)
+   * - ``chp_fec``
+     - Full
+     - 26,126
+     - 11
+     - −0.516
+     - −0.050
+     - +1.477
+     - −0.063
+     - 0
+     - 0
+     - Fails on setup and hold, second run (40 µm macro halo), 3 h 42 min of flow steps over two
+       starts
 
 ``chp_fe`` ran on the RTL of an earlier tree whose front end is the same as this release's. Its
 run stopped after the fill step and was picked up from there for the final report. The first runs of
 ``chp_fec`` and ``chp_dma`` stopped in global routing with congestion (``GRT-0116``). In
 ``chp_fec`` the overflow (8,799 tracks) lay in tiles without capacity beside the three stacked
 survivor tiles of the Viterbi decoder, so its second run places the macros with a halo of 40 µm
-instead of 20 µm, and it passed global routing. In ``chp_dma``, whose two macros are small, the
-overflow (37,251 tracks, Metal3 and Metal4 the worst) comes from the landing registers' wide
-multiplexers, so its second run lowers the utilization to 20 % and the placement density to 0.45
-(``syn/config.mk``). When this release was made, the second run of ``chp_fec`` was in detailed
-routing, ``chp_regs`` in its first run and the second run of ``chp_dma`` waiting. The other units
-(``chp_seq``, ``chp_loop``, ``chp_corr``, the IDU's submodules and ``chp_acq``) were not started,
-so ``make pnr`` does not pass yet. The detailed router of ``chp_timebase`` went from 5,729 violations in its first
-pass to none, and the second routing after timing repair ended with none as well.
+instead of 20 µm. It passed global routing, and its detailed routing ended with no violation, on the
+RTL of commit 5913951, whose FEC unit is the same as this release's. Its worst setup path runs from
+the input port ``csr.soft_reset`` into a FIFO macro (−0.516 ns), and its hold misses are into the
+survivor macros, whose clock arrives late through the clock tree. A path from a survivor macro into
+``survivor_word`` also misses setup by 0.08 ns at the slow corner. In ``chp_dma``, whose two macros
+are small, the overflow (37,251 tracks, Metal3 and Metal4 the worst) comes from the landing
+registers' wide multiplexers, so its second run lowers the utilization to 20 % and the placement
+density to 0.45 (``syn/config.mk``). That run stopped in clock tree synthesis, when hold repair
+had inserted 7,304 buffers, the flow's limit, with −1.057 ns left on landing registers that input
+ports feed. The first run of ``chp_regs`` also stopped in global routing (24,034 overflowed
+tracks, Metal2 and Metal3 the worst), so its second run uses the DMA's settings, and it had not
+completed when this release was made. The other units (``chp_seq``, ``chp_loop``, ``chp_corr``, the
+IDU's submodules and ``chp_acq``) have not completed the flow, so ``make pnr`` does not pass yet.
+The detailed router of ``chp_timebase`` went from 5,729 violations in its first pass to none, and
+the second routing after timing repair ended with none as well.
+
+Every unit whose inputs feed many flops directly meets the same hold problem as the snapshot memory
+below. The minimum input delay (0.5 ns) is counted from the ideal clock edge, while the flops see the
+clock tree's delay of 1 to 1.5 ns, so hold repair must delay every such input bit. In the block the
+driving flops sit on the same clock tree, so the constraints of a unit run are stricter than the
+block's in this respect. A constraint that references the unit's inputs to the clock tree's
+insertion delay would model the block, and it was not adopted in this release.
 
 In ``chp_snapshot`` the final worst setup path runs from the input port ``csr.write_strobe[1]``
 through hold delay cells to ``blanked_count[3]`` (−1.032 ns at the slow corner), so its margin is
@@ -697,6 +723,133 @@ in it (the drain bound proved by ``make formal`` excludes that case). The latch 
 register the same way. A listing of every failing endpoint of the first run's netlist
 (``report_checks`` with one path per endpoint, outside the make targets) found none outside the
 collector, so the NH20 and loop engine paths that failed two runs ago still pass.
+
+Runs on the final tree
+~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth`` of the single build was run twice more at the end of this release, each pinned to
+one core that no other process used, while the other seven cores ran layouts and tests. The first
+run found setup missed in the sequencer and in the path from the loop engine into the register
+file. Both were changed in the RTL (design review, TR-27), and the second run, on the RTL of this
+release, timed them again. The missed endpoints were listed with ``report_checks`` with one path
+per endpoint on the same netlists, outside the make targets.
+
+.. list-table:: ``make synth`` on the final tree
+   :header-rows: 1
+
+   * - Figure
+     - First run (commit 66f0294)
+     - Second run (RTL of this release)
+   * - Yosys, wall time and CPU seconds
+     - 32 min 43 s, 1,937 s
+     - 38 min 26 s, 2,289 s
+   * - Whole target, wall time
+     - 41 min 35 s
+     - 49 min 24 s
+   * - Peak memory of the target
+     - 7.2 GB
+     - 7.2 GB
+   * - Standard cells
+     - 1,096,144
+     - 1,088,670
+   * - Worst setup slack, slow corner, after ``repair_design`` without wires
+     - −3.166 ns
+     - −2.894 ns
+   * - Total negative slack
+     - −1,725.6 ns
+     - −390.4 ns
+   * - Failing endpoints
+     - 1,510: register file 930, sequencer 574, acquisition engine 6
+     - 363, all in the sequencer (anchor store 184, engine 171, registers 8)
+
+In the first run two paths started at an SRAM output, whose access takes 5.2 ns at the slow corner.
+The sequencer decided from its state SRAM's output in the same cycle, and the loop engine locked the
+slot of the job at its queue's head from its queue SRAM's output, which reached the configuration
+bus's ``ready`` and through it the register file's AXI decode. The sequencer now loads the state into
+a register first, and the loop engine locks the slot from registers one cycle after the take. The
+second run meets setup in the register file, the loop engine and the acquisition engine. In the
+sequencer the decision chain alone is still too long: from the stage registers (``limits``) through
+the timeout compares, ``chp_seq_decide`` and the engine's write-back and anchor decisions into the
+anchor store's enable and the anchor valid flags, 14.35 ns against 11.46 ns. Splitting the compute
+cycle in two, or registering the anchor decisions with a guard for a task of the same channel in the
+next cycle, would meet it, and neither was done in this release.
+
+.. list-table:: Full-size synthesis of ``chp_l5_top`` on the RTL of this release (``make synth``)
+   :header-rows: 1
+
+   * - Unit
+     - Standard cells
+     - Budget
+     - Macros
+     - Flops
+   * - ``corr``
+     - 661,875
+     - 260,000
+     - 11
+     - 113,168
+   * - ``acq``
+     - 174,334
+     - 60,000
+     - 50
+     - 15,308
+   * - ``idu``
+     - 93,063
+     - 40,000
+     - 23
+     - 12,555
+   * - ``loop``
+     - 55,703
+     - 50,000
+     - 20
+     - 7,458
+   * - ``regs``
+     - 25,171
+     - 15,000
+     - 3
+     - 3,037
+   * - ``dma``
+     - 24,959
+     - 15,000
+     - 2
+     - 5,553
+   * - ``fec``
+     - 18,270
+     - 25,000
+     - 11
+     - 2,929
+   * - ``seq``
+     - 16,024
+     - 15,000
+     - 10
+     - 2,379
+   * - ``fe``
+     - 7,424
+     - 10,000
+     - 0
+     - 752
+   * - ``timebase``
+     - 6,613
+     - 10,000
+     - 0
+     - 1,445
+   * - ``snapshot``
+     - 5,073
+     - 10,000
+     - 7
+     - 930
+   * - ``cfg_split``, ``reset_sync`` and top level
+     - 161
+     -
+     - 0
+     - 5
+   * - Total
+     - 1,088,670
+     -
+     - 137
+     - 165,519
+
+Seven units are over their budgets. The sequencer went over with the register that holds the
+channel state (about 190 bits) and the cancel of withdrawn narrow searches.
 
 Dual-antenna build
 ~~~~~~~~~~~~~~~~~~

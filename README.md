@@ -198,21 +198,22 @@ Each figure names the make target that measured it. Targets are the requirements
 | Mutants, one-line faults drawn across the units | every one killed, at most two waived | 42 rows: 39 killed, 2 waived as equivalent (rows 25 and 43) and 1 equivalent beyond the two waivers, listed as a known issue (row 49), in a full run on a clean clone of this tree | `make mutants` |
 | RTL line and branch points hit, over `rtl/`, by the 17 testbenches that count line points (`doc/verification.rst`) | 90 % in every unit and in total | 97.5 % of lines and 97.2 % of branches in total, every unit at 94.4 % or more (`snapshot` branches lowest, `loop` lines 94.9 %) | `make coverage` |
 | Cover points of the test plan (`doc/verification.rst`) hit | every one of 18 | 18 of 18 | `make coverage` |
-| Standard cells of the FFT alone (`chp_acq_fft`), 32,768 points | 25,000 (its share of 60,000 for `chp_acq`) | 62,831, with the delay lines of 32 samples and longer in SRAM macros | `make fft_area` |
-| Yosys time of the full-size synthesis (`chp_l5_top`, 12 slices) | 1 h | 52 min 22 s at the start of this release; 1 h 18 min 58 s on the final correlator, with 2,268 CPU seconds on four cores that a test run shared | `make synth` |
-| Setup at the slow corner after `repair_design`, without wires, full size | no negative slack | met at every endpoint, worst slack +0.43 ns (IDU shared multiplier); −29.74 ns on 7,197 collector endpoints before the collector's fix | `make synth` |
-| Units within their standard-cell budgets at full size | every unit | 6 of 11; 1,107,576 standard cells in all (`doc/physical.rst`) | `make synth` |
+| Standard cells of the FFT alone (`chp_acq_fft`), 32,768 points, in the flow's synthesis | 25,000 (its share of 60,000 for `chp_acq`) | 118,342 and 9,451 flops; 62,893 flattened with Yosys's default mapping, which gives about half the flow's cells (`doc/physical.rst`) | `make synth_unit UNIT=chp_acq`, `make fft_area` |
+| Yosys time of the full-size synthesis (`chp_l5_top`, 12 slices) | 1 h | 38 min 26 s (2,289 CPU seconds) on this release's RTL and 32 min 43 s on the tree before its last timing changes, each pinned to a core of its own while the other cores ran layouts and tests; the whole target took 49 min 24 s and 7.2 GB | `make synth` |
+| Setup at the slow corner after `repair_design`, without wires, full size | no negative slack | missed by 2.894 ns on 363 sequencer endpoints (390.4 ns in all); −3.166 ns on 1,510 endpoints before the sequencer's state register and the loop engine's registered slot lock | `make synth` |
+| Units within their standard-cell budgets at full size | every unit | 4 of 11; 1,088,670 standard cells in all (`doc/physical.rst`) | `make synth` |
 | Dual build at full size (`chp_l5_dual_top`, 12 slices): standard cells, and setup at the slow corner after `repair_design` without wires | no negative slack | 1,133,854 cells and 131 macros; met, worst slack +0.99 ns (loop engine handoff into its multiplier); Yosys took 2 h 8 min on a shared machine | `make synth SYNTH_TOP=chp_l5_dual_top` |
 | Standard cells of `chp_dma` at full size | 15,000 | 24,982 | `make synth_unit UNIT=chp_dma` |
-| Standard cells of `chp_loop` with the Kalman program at full size | 50,000 | 57,355, with the three global gain sets and the wait rule (48,185 before them) | `make synth_unit UNIT=chp_loop` |
-| Standard cells of `chp_idu` at full size | 40,000 | 98,201 | `make synth_unit UNIT=chp_idu` |
-| Standard cells of `chp_acq` at full size | 60,000 | 173,175, of which 117,428 in the FFT | `make synth_unit UNIT=chp_acq` |
+| Standard cells of `chp_loop` with the Kalman program at full size | 50,000 | 55,246 with the area cuts of the handoff unit, the control and the queue, and 58,271 with the spread of the proportional term alone (57,355 before both, 48,185 before the gain sets) | `make synth_unit UNIT=chp_loop` |
+| Standard cells of `chp_idu` at full size | 40,000 | 90,868, with the CORDIC on eight stages passed twice (98,201 before) | `make synth_unit UNIT=chp_idu` |
+| Standard cells of `chp_acq` at full size | 60,000 | 174,129, of which 118,342 in the FFT (173,175 before the FFT's scaling bits were trimmed, with the same multiplier body mapped 97 cells larger) | `make synth_unit UNIT=chp_acq` |
 | Standard cells of one correlator slice | about 20,000 | 36,307 | `make synth_unit UNIT=chp_corr_slice` |
 | Standard cells of `chp_regs` at full size | 15,000 | 24,878 | `make synth_unit UNIT=chp_regs` |
 | Standard cells of `chp_seq` at full size | 15,000 | 14,915, with the record queue (the count moves by about 100 cells between runs of the same RTL) | `make synth_unit UNIT=chp_seq` |
 | Synthesized netlist of the one-slice top: control outputs after reset from unknown values (Icarus), and `top_regs_reset` (Verilator) | every control output known; test passes | every control output known for 400 cycles; 271 accesses checked, passes | `make netlist` |
 | Layout of `chp_timebase` at full size: routed, router DRC, setup and hold at the slow and fast corners | all nets routed, no violation, no negative slack | 9,270 cells, 0 unrouted, 0 violations, setup +0.642 ns slow and +1.588 ns fast, hold +0.339 ns slow and +0.194 ns fast | `make pnr_unit UNIT=chp_timebase` |
 | Layout of `chp_fe` at full size: routed, router DRC, setup and hold at the slow and fast corners | all nets routed, no violation, no negative slack | 8,315 cells, 0 unrouted, 0 violations, setup +0.611 ns slow and +1.918 ns fast, hold +0.455 ns slow and +0.180 ns fast | `make pnr_unit UNIT=chp_fe` |
+| Layout of `chp_fec` at full size, second run: routed, router DRC, setup and hold at the slow and fast corners | all nets routed, no violation, no negative slack | 26,126 cells, 0 unrouted, 0 violations, setup −0.516 ns slow and +1.477 ns fast, hold −0.050 ns slow and −0.063 ns fast (missed) | `make pnr_unit UNIT=chp_fec` |
 
 The C/N0 estimate reads the pilot alone. For a satellite whose data and pilot carry equal power, as in
 the front-end model, it therefore reads 3.01 dB below the satellite's total C/N0, and the front end
@@ -242,36 +243,50 @@ Targets missed:
 - Layout. `make pnr` lays out every unit of `chp_core` as its own top, and the IDU as twelve
   submodules at full size (`doc/physical.rst`). The time base and the front end have completed the
   flow and pass every check (9,270 and 8,315 cells, worst setup +0.642 and +0.611 ns slow, worst
-  hold +0.194 and +0.180 ns fast, no router violation, no unrouted net). The snapshot memory, on its
-  second attempt, is routed with no violation and no unrouted net but misses setup by 1.032 ns and
-  hold by 0.393 ns at the slow corner and hold by 0.137 ns at the fast corner, on paths from input
-  ports through hold delay cells and into its SRAM macros (`doc/physical.rst`). The first runs of
-  `chp_fec` and `chp_dma` stopped in global routing on congestion, and their second runs (a wider
-  macro halo, a lower utilization) had not completed. The other units have not completed the flow,
-  so the layout checks of the requirements are unmet. The IDU's own
-  logic (5,643 cells) and the paths between its submodules are not covered by any layout run.
+  hold +0.194 and +0.180 ns fast, no router violation, no unrouted net). Three units are listed
+  after two attempts each. The snapshot memory is routed with no violation and no unrouted net but
+  misses setup by 1.032 ns and hold by 0.393 ns at the slow corner and hold by 0.137 ns at the fast
+  corner, on paths from input ports through hold delay cells and into its SRAM macros. The FEC unit,
+  on its second run (40 µm macro halo), is routed with no violation and no unrouted net (26,126
+  cells) but misses setup by 0.516 ns at the slow corner, from the input `csr.soft_reset` into a
+  FIFO macro, and hold by 0.050 and 0.063 ns slow and fast, into its survivor macros. The DMA's
+  first run stopped in global routing on congestion, and its second run (20 % utilization) stopped
+  in clock tree synthesis when hold repair reached the flow's buffer limit with 7,304 buffers and
+  −1.057 ns left on landing registers fed from input ports. The hold misses come from the unit
+  constraints, which count the minimum input delay from the ideal clock edge while the flops see
+  the clock tree's delay of about 1 to 1.5 ns, so every flop fed straight from a port needs delay
+  cells. The register file's first run stopped in global routing on congestion (24,034 overflowed
+  tracks) and its second run (20 % utilization) had not completed. The other units have not
+  completed the flow, so the layout checks of the requirements are unmet. The IDU's own logic
+  (5,643 cells) and the paths between its submodules are not covered by any layout run.
 - The CI run costs 9,072 CPU seconds against 9,000, after two rounds of cuts (the split into
   `make test` and `make regress`, cheaper builds and mutant runs, the loop and register-file
   testbenches' tasks in classes, and one build for the two-slice single configuration). On two
   cores at two jobs it passed in 77 min 41 s. Its wall time on eight cores was not measured on this
   tree (26 min 14 s for the earlier tree). The tests are now the larger part (5,107 CPU seconds),
   led by `retune_kalman_length`, `cascade_track_short` and `seq_start_lead`.
-- Area is over the plan's budgets in six units, five of them after two or more attempts each. The last
-  full-size `make synth` of the single build gave 1,107,576 standard cells, with the correlator at
-  664,882 against 260,000, `chp_acq` at 188,609 against 60,000, the IDU at 103,067 against 40,000,
-  `chp_regs` at 25,071 and `chp_dma` at 25,070 against 15,000 each (`doc/physical.rst`). One
-  correlator slice gives 36,307 cells in `make synth_unit UNIT=chp_corr_slice` against about 20,000,
-  and the FFT alone 62,831 in `make fft_area` against its share of 25,000. The loop engine, at
-  48,185 cells against 50,000 before its three global gain sets, the next-length rule and the wait
-  rule, now gives 57,355 cells and 7,551 flops (`make synth_unit UNIT=chp_loop`, first run after
-  those changes), of which its register block takes 8,435 with the gain sets. `make synth_unit` on
-  a later tree gives the IDU 98,201 cells and the acquisition engine 173,175, split by module in
-  `doc/physical.rst`. In the flow's synthesis the FFT takes 117,428 of them, against 62,831 in
-  `make fft_area`, which uses another synthesis script.
-- `make synth` of the single build was not run again on this release's tree, so the Yosys time of
-  the hour that the architecture allows is measured only by an earlier run (52 min 22 s), and the
-  single build's figures are from the earlier tree. The dual build's full-size `make synth` took
-  2 h 8 min on a shared machine and met setup after `repair_design` without wires (`doc/physical.rst`).
+- Area is over the plan's budgets in seven units, five of them after two or more attempts each.
+  `make synth` of this release's RTL gives 1,088,670 standard cells, with the correlator at 661,875
+  against 260,000, `chp_acq` at 174,334 against 60,000, the IDU at 93,063 against 40,000, the loop
+  engine at 55,703 against 50,000, `chp_regs` at 25,171 and `chp_dma` at 24,959 against 15,000 each,
+  and the sequencer at 16,024 against 15,000, which the register for its channel state and the cancel
+  of withdrawn narrow searches took over (`doc/physical.rst`). One correlator slice gives 36,307
+  cells in `make synth_unit UNIT=chp_corr_slice` against about 20,000, and the FFT 118,342 in the
+  flow's synthesis against its share of 25,000 (62,893 in `make fft_area`, whose default Yosys
+  mapping gives about half the flow's cells). The IDU's CORDIC now shares its stages, and the loop
+  engine's handoff unit, control and queue were cut, but neither reaches its budget. The loop's
+  register block keeps 1,248 bits of global parameters in flops, because the sequencer reads them
+  in the cycle it issues an instruction.
+- Setup after `repair_design` at full size is missed in the sequencer by 2.894 ns (390.4 ns in all,
+  363 endpoints), in `make synth` of this release's RTL. Its decision chain, from the stage
+  registers through the timeout compares, `chp_seq_decide` and the engine's write-back and anchor
+  decisions into the anchor store and the anchor valid flags, takes 14.35 ns in one cycle. The first
+  run on the final tree had also missed it in the register file and the acquisition engine (3.166 ns,
+  1,510 endpoints), through two paths from SRAM outputs that the RTL now registers (design review,
+  TR-27). Both runs took under the hour that the architecture allows for Yosys (32 min 43 s and
+  38 min 26 s), each pinned to a core of its own while the other cores ran layouts and tests. The dual
+  build's `make synth` (2 h 8 min on a shared machine) met setup on an earlier tree and was not run
+  again (`doc/physical.rst`).
 - Three correlator arrays stay in flops against the plan's storage rule: the dump registers
   (48 × 512 bits), the latch registers (48 × 230) and the slices' working copies of the slot RAM
   (21,888 bits at full size). Every slice processes the same slot index in a cycle, so twelve dumps,
@@ -292,7 +307,13 @@ Known weaknesses:
   engine is free 4 cycles later (`acq_request_cancel`). An answer that was already being reported
   when the cancel arrived still reaches the sequencer and is dropped with `SeqStatus.ResultDropped`.
   After an acquisition soft reset, the sequencer still counts the dropped request as running until
-  the channel's timeout or a host result, and the cancel it then sends is ignored.
+  the channel's timeout or a host result, and the cancel it then sends is ignored. The drop of an
+  offered request while another channel's request runs is checked only at the top level
+  (`top_search_cancel`). A start that queues behind a commit held for an NH20 boundary and whose
+  start sample passes meanwhile is refused by the correlator array, and the channel then times out
+  of pull-in into loss. `SeqStartLead` must cover such holds, as the sequencer document gives, and
+  nothing in the hardware checks it (`top_search_tag` waits out the release's held word for this
+  reason).
 - The heading checks have little margin on some noise draws. On an earlier tree of this release,
   whose testbench drew other noise, `heading_pairs` gave a worst pair error of 0.0541 cycle against
   its limit of 0.06, on pair 2/3 a few ms after the pairing commit while channel 2 was still in FLL
