@@ -143,19 +143,20 @@ prints their sum.
 
 The CI run (`make lint elab test coverage formal mutants`) is meant to finish in half an hour and
 to cost no more than 9,000 CPU seconds, so that it also fits 120 minutes on a machine with two cores.
-The last `.ci/run` on a clean clone with an empty HOME and an empty compiler cache ran under
-`taskset -c 0,1`, with the runner at two jobs, beside two niced layout runs on the other cores of
-an 8-core machine. It passed in 77 min 41 s of wall time with 9,072 CPU seconds (144 min 49 s user
-and 6 min 23 s system, from `time bash .ci/run`), so a 2-core machine fits the 120 minutes, but the
-CPU target is missed by 72 seconds. This tree was not run on eight cores. The CI run of the earlier
-tree that landed before it took 26 min 14 s on eight cores.
+The last `.ci/run`, on a clean clone of this release with an empty HOME and an empty compiler
+cache, ran under `taskset -c 0-5` with the runner at six jobs, beside niced layout runs and a
+regression run on the other two cores of an 8-core machine. It passed in 40 min 18 s of wall time
+with 9,165 CPU seconds (146 min 51 s user and 5 min 55 s system, from `time bash .ci/run`), so
+the CPU target is missed by 165 seconds. Two cores at that cost need about 77 minutes, which fits
+the 120 minutes, but this tree was not run on two cores. The run before it, on two cores, took
+77 min 41 s with 9,072 CPU seconds.
 
 | Phase | CPU seconds | Measured with |
 | --- | --- | --- |
-| 28 testbench builds, with coverage, from an empty compiler cache | 2,832 | `make test` |
-| 200 tests, with coverage | 5,107 | `make test` |
-| 42 mutant rows, after the builds of `make test` | 902 | `make mutants` |
-| Lint, elaboration, header check, coverage merge and five proofs | about 230, the rest of the total | `make lint elab coverage formal` |
+| 28 testbench builds, with coverage, from an empty compiler cache | 2,653 | `make test` |
+| 205 tests, with coverage | 5,349 | `make test` |
+| 42 mutant rows, after the builds of `make test` | 958 | `make mutants` |
+| Lint, elaboration, header check, coverage merge and five proofs | about 205, the rest of the total | `make lint elab coverage formal` |
 
 ## Measured results
 
@@ -196,7 +197,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | Correlator invariants at one slice (`chp_corr`, four channels) | proved | all three proved unbounded (four tasks) | `make formal` |
 | Snapshot memory with one owner at a time, freed by the owner's soft reset (`chp_snapshot`, 20 samples) | proved | proved unbounded; the whole target in 1 min 50 s on a loaded machine | `make formal` |
 | Mutants, one-line faults drawn across the units | every one killed, at most two waived | 42 rows: 39 killed, 2 waived as equivalent (rows 25 and 43) and 1 equivalent beyond the two waivers, listed as a known issue (row 49), in a full run on a clean clone of this tree | `make mutants` |
-| RTL line and branch points hit, over `rtl/`, by the 17 testbenches that count line points (`doc/verification.rst`) | 90 % in every unit and in total | 97.5 % of lines and 97.2 % of branches in total, every unit at 94.4 % or more (`snapshot` branches lowest, `loop` lines 94.9 %) | `make coverage` |
+| RTL line and branch points hit, over `rtl/`, by the 17 testbenches that count line points (`doc/verification.rst`) | 90 % in every unit and in total | 97.5 % of lines and 97.2 % of branches in total, every unit at 94.4 % or more (`snapshot` branches lowest, `loop` lines 95.0 %) | `make coverage` |
 | Cover points of the test plan (`doc/verification.rst`) hit | every one of 18 | 18 of 18 | `make coverage` |
 | Standard cells of the FFT alone (`chp_acq_fft`), 32,768 points, in the flow's synthesis | 25,000 (its share of 60,000 for `chp_acq`) | 118,342 and 9,451 flops; 62,893 flattened with Yosys's default mapping, which gives about half the flow's cells (`doc/physical.rst`) | `make synth_unit UNIT=chp_acq`, `make fft_area` |
 | Yosys time of the full-size synthesis (`chp_l5_top`, 12 slices) | 1 h | 38 min 26 s (2,289 CPU seconds) on this release's RTL and 32 min 43 s on the tree before its last timing changes, each pinned to a core of its own while the other cores ran layouts and tests; the whole target took 49 min 24 s and 7.2 GB | `make synth` |
@@ -259,12 +260,14 @@ Targets missed:
   tracks) and its second run (20 % utilization) had not completed. The other units have not
   completed the flow, so the layout checks of the requirements are unmet. The IDU's own logic
   (5,643 cells) and the paths between its submodules are not covered by any layout run.
-- The CI run costs 9,072 CPU seconds against 9,000, after two rounds of cuts (the split into
-  `make test` and `make regress`, cheaper builds and mutant runs, the loop and register-file
-  testbenches' tasks in classes, and one build for the two-slice single configuration). On two
-  cores at two jobs it passed in 77 min 41 s. Its wall time on eight cores was not measured on this
-  tree (26 min 14 s for the earlier tree). The tests are now the larger part (5,107 CPU seconds),
-  led by `retune_kalman_length`, `cascade_track_short` and `seq_start_lead`.
+- The CI run costs 9,165 CPU seconds against 9,000. Every test call of the top-level harness, the
+  cascade bench and the acquisition bench now sits in a fork of its own, which cut the build of
+  `tb_top_small` from 463 to 332 CPU seconds, `tb_top_dual_small` from 271 to 243 and `tb_acq` from
+  226 to 178 (`doc/verification.rst`, Build and mutant cost), and the builds of the whole run from
+  2,832 to 2,653. The five new tests of the narrow search cancel, the source bit and the PLL spread
+  added more than that, so the total rose from 9,072. The tests are the larger part (5,349 CPU
+  seconds), led by `retune_kalman_length`, `cascade_track_short` and `seq_start_lead`. The last run
+  took 40 min 18 s on six cores and was not repeated on two.
 - Area is over the plan's budgets in seven units, five of them after two or more attempts each.
   `make synth` of this release's RTL gives 1,088,670 standard cells, with the correlator at 661,875
   against 260,000, `chp_acq` at 174,334 against 60,000, the IDU at 93,063 against 40,000, the loop
