@@ -90,11 +90,17 @@ SYNTH_TOP ?= chp_l5_top
 SYN_CORES ?= 4
 SYN_FLOW = nice -n 10 $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/build/syn NUM_CORES=$(SYN_CORES)
 
+SYNTH_LOG = build/syn/logs/ihp-sg13g2/$(SYNTH_TOP)_s12/base/synth_report.log
+
+# The flow pipes the report through tee, so read its log for the two bounded synchronizer inputs
 .PHONY: synth
 synth:
 	$(SYN_FLOW) DESIGN_NAME=$(SYNTH_TOP) NUM_SLICES=12 UNIT= clean_synth
+	rm -f $(SYNTH_LOG)
 	$(SYN_FLOW) DESIGN_NAME=$(SYNTH_TOP) NUM_SLICES=12 UNIT= synth
 	$(SYN_FLOW) DESIGN_NAME=$(SYNTH_TOP) NUM_SLICES=12 UNIT= run RUN_SCRIPT=$(CURDIR)/syn/synth_report.tcl RUN_LOG_NAME_STEM=synth_report
+	@test "$$(grep -c '^synth report: bound from ' $(SYNTH_LOG))" -eq 2 || \
+	  { echo "synth: $(SYNTH_LOG) does not report the bounds of rst_n and time_mark"; exit 1; }
 
 # One unit at full size through the same synthesis, outside CI, for example UNIT=chp_idu
 UNIT ?=

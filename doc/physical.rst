@@ -48,7 +48,7 @@ Flow setup
    * - ``syn/config.mk``
      - Flow variables, the SRAM macro list for each size, corners and margins
    * - ``syn/constraint.sdc``
-     - Clock, port delays, drive and load, and the one false path
+     - Clock, port delays, drive and load, and the bound on the two asynchronous inputs
    * - ``syn/pdn.tcl``
      - The platform's standard-cell grid plus a grid over the SRAM macros
    * - ``syn/layout_checks.tcl``
@@ -205,18 +205,23 @@ standard cells, −55 °C for the macros), set by ``CORNERS = slow fast``. Hold 
      - 20 fF
      - A short route to one neighbour
 
-The delays are applied to every port but ``clk``, the AXI ports, the antenna sample and gain
-ports, ``pps`` and ``irq`` alike. They are budgets for a neighbour on the same clock, so adjust
-them to the real neighbours when the block is placed on a chip.
+The delays apply alike to the AXI ports, the antenna sample and gain ports, ``pps`` and ``irq``.
+They are budgets for a neighbour on the same clock, so adjust them to the real neighbours when the
+block is placed on a chip.
 
-``rst_n`` and ``time_mark`` have no phase relation to ``clk``. Each drives only the first flop of
-a two-flop synchronizer (``chp_reset_sync`` in the core and ``chp_sync`` in the time base), so
-the paths from these two ports are declared false. The port delays stay on them, and there is no
-other timing exception. A unit synthesized alone has neither port, so ``make synth_unit`` leaves
-the false path out. The flow therefore reports one unconstrained endpoint, the D pin of the
-first flop in ``core/reset_sync``. The time-mark flop is still timed from the synchronous reset
-that gates its input. A unit laid out alone (``make pnr``) has neither port either, and its
-synchronous reset input ``rst`` is timed like any other input.
+``rst_n`` and ``time_mark`` have no phase relation to ``clk``. Each drives only the first flop of a
+two-flop synchronizer (``chp_reset_sync`` in the core and ``chp_sync`` in the time base). In a run
+of a whole build (``make synth`` and ``make netlist``), each of the two ports takes an input delay
+of zero and a maximum delay of one clock period (12.219 ns) to that flop, with clock latency left
+out and no hold check. The bound keeps a time-mark edge timed two to three cycles after it reaches
+the pin, as the time-base document gives (Time mark), and reset acting on the same schedule. There
+is no other timing exception. ``make synth`` prints the worst path from each port with its slack on
+a line that begins with ``synth report: bound from``, and fails if either line is missing.
+
+A unit run (``make synth_unit`` and ``make pnr``) constrains every port of the unit as a synchronous
+input with the port delays above. The units take the synchronized reset as their input ``rst``.
+``chp_timebase`` is the only unit with one of the two ports, and its run times ``time_mark`` like
+any other input, which is stricter than the bound of the whole build.
 
 Layout
 ------

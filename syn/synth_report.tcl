@@ -268,4 +268,24 @@ report_checks -corner slow -path_delay max -group_path_count 20 -endpoint_path_c
 report_checks -corner slow -path_delay max -group_path_count 5 -fields {fanout cap slew} -digits 3
 report_wns -digits 3
 report_tns -digits 3
+
+# Report the bounded paths of the asynchronous inputs. A port whose worst path is missing or is
+# not held to the bound fails the report.
+puts "\nsynth report: asynchronous inputs, slow corner, bound of one clock period"
+foreach port {rst_n time_mark} {
+  sta::redirect_string_begin
+  report_checks -corner slow -path_delay max -from [get_ports $port] -digits 3
+  set text [sta::redirect_string_end]
+  puts $text
+  if { ![regexp {\smax_delay\n} $text] } {
+    error "synth report: no path from $port under its maximum delay"
+  }
+  set paths [find_timing_paths -corner slow -path_delay max -from [get_ports $port] \
+    -group_path_count 100 -endpoint_path_count 1]
+  set worst [lindex $paths 0]
+  set slack [get_property $worst slack]
+  puts [format "synth report: bound from %s, %d endpoints, worst to %s, slack %.3f ns, %s" \
+    $port [llength $paths] [get_full_name [get_property $worst endpoint]] $slack \
+    [expr { $slack < 0 ? "missed" : "met" }]]
+}
 puts "\nsynth report: done"
