@@ -498,7 +498,7 @@ not listed answers SLVERR.
      - R
      - 0
      - Bit 0 FFT overflow, 1 product saturation, 2 sum saturation, 3 refined, 4 named, bits 11 to 8
-       valid peaks
+       one bit for each valid peak (bit 8 for peak 0)
    * - 0x0EC
      - ``AcqJobs``
      - R

@@ -519,9 +519,10 @@ completed at the master's code epochs and carry the master's generation, task nu
 ``last`` with ``slave`` = 1. A pair therefore shares NCOs and code exactly. The slave's own
 generation and task number are left as they were, rate writes to a slave are stale, and only the
 master reports switches. Pairing is entered and left by master commits, so the slave's accumulators
-start from zero at the switch that sets PAIR. The register file aborts a running slave before it
-pairs it (see the configuration document). While its master is idle, a slave is an ordinary idle
-channel.
+start from zero at the switch that sets PAIR. They also start from zero at every start of the
+master, which covers the restart of a master whose slot, restored after an abort, kept PAIR. The
+register file aborts a running slave before it pairs it (see the configuration document). While its
+master is idle, a slave is an ordinary idle channel.
 
 You can abort a paired slave alone while its master runs. The abort takes the slave's processing
 cycle as it does for any channel (see Abort), so the slave does not process the sample of that

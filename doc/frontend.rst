@@ -98,10 +98,12 @@ The delay does not depend on whether blanking is enabled.
 The magnitude of a code c is m(c) = c for c ≥ 0 and m(c) = -1 - c for c < 0, which is the magnitude of
 its level minus one half (0 to 7). While ``BlankEnable`` is set, the corrected sample n is a hit when
 m(I) ≥ T or m(Q) ≥ T, where T is ``FeBlankThreshold``. A hit blanks the samples n - B to n + A, where
-B is the hold-off before (0 to 16) and A the hold-off after (0 to 255) in ``FeBlankHold``. A hit
-inside the hold-off of an earlier one extends it. A blanked sample leaves the delay line with I and
-Q both forced to zero. Both components of an antenna are blanked together, and each antenna blanks
-on its own hits.
+B is the hold-off before (0 to 16) and A the hold-off after (0 to 255) in ``FeBlankHold``. The
+zero entries that ticks 0 to 15 carry count as samples -16 to -1, so a hit in the first 16 ticks
+blanks those within its hold-off before, and the duty count and the gain loop see them as blanked.
+A hit inside the hold-off of an earlier one extends it. A blanked sample leaves the delay line with
+I and Q both forced to zero. Both components of an antenna are blanked together, and each antenna
+blanks on its own hits.
 
 Note that four bits leave little room between noise and pulse. At the reset gain target of 600 the
 noise has a standard deviation of about 4.3 codes, and about 15 % of the samples reach magnitude 7

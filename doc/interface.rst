@@ -45,7 +45,8 @@ synchronizers.
    * - ``rst_n``
      - in
      - 1
-     - Hardware reset, active low, asynchronous assertion allowed; synchronized inside
+     - Hardware reset, active low. It passes two flops on ``clk`` with no asynchronous path, so it
+       acts only while ``clk`` runs and must stay low for at least two ``clk`` edges.
    * - ``antN_valid``
      - in
      - 1
@@ -73,7 +74,8 @@ synchronizers.
    * - ``time_mark``
      - in
      - 1
-     - Asynchronous time-mark input; an edge captures receiver time
+     - Asynchronous time-mark input. An edge captures receiver time. Hold each level for at least
+       two ``clk`` cycles, because a shorter level can be missed without trace.
    * - ``irq``
      - out
      - 1

@@ -580,12 +580,15 @@ the mean phase error over the interval, so its model row is ``H = (0, 1, 0, 0)``
 The code measurement applies a polynomial model of the filtered correlation function to the
 packet's combined early, prompt and late sums ``E``, ``P`` and ``L``. Near the peak the correlation
 at an offset of ``d`` chips is modelled as ``R(d) = C0 + C1 |d| + C2 d^2``. With early and late taps at
-``-s/2`` and ``+s/2`` of the prompt (``s`` the programmed spacing in chips) and ``|tau| < s/2``, the
-model gives ``E - L = beta tau P / C0`` with
+``-s/2`` and ``+s/2`` of the prompt (``s`` the spacing field of ``PageCorrCtrl`` over 16, in chips)
+and ``|tau| < s/2``, the model gives ``E - L = beta tau P / C0`` with
 
 ::
 
    beta = -2 (C1 + C2 s)
+
+The filter takes the field as written, while the correlator reads a field below 2 as 2 and above 16
+as 16, so a Kalman loop needs a spacing field of 2 to 16.
 
 The engine forms the prompt-weighted early-minus-late sum and its model:
 

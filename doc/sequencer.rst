@@ -73,7 +73,8 @@ unit defines it. Words 58 to 63 hold a start state and are used only by a commit
 
 The stages and what each one commits are given below. The override fields come from the
 sequencer's stage registers, whose reset values are shown. You can change them in ``WindowSeq``
-before a handoff. A stage register keeps bits 31:8 of the word, and the sequencer fills in bits 7:0.
+before a handoff. A stage register keeps the override fields of the word, and the sequencer fills in
+bits 7:0.
 
 .. list-table::
    :header-rows: 1
@@ -153,7 +154,8 @@ Stage machine
 The table lists every transition. A row's timer column gives the stage timer loaded on entry, in
 milliseconds. At every millisecond tick of the time base (``ms_tick``) the sequencer steps each
 channel once, in increasing channel order. A step counts the stage timer down, and the timeout row
-of the stage applies at the step that finds it at 1 or 0. A timeout register of 0 is read as 1.
+of the stage applies at the step that finds it at 1 or 0 before counting, so a stage with a timer
+of T ms ends at the T-th millisecond step after its entry. A timeout register of 0 is read as 1.
 
 .. list-table::
    :header-rows: 1
@@ -453,8 +455,9 @@ offered when the cancel reached it can arrive after a withdrawal. Such an answer
 result with ``from_request`` set that matches no waiting request, is dropped without a transition,
 record or handoff request and sets ``SeqStatus.ResultDropped``. It still becomes the held result for
 the host's handoff command. A result with ``from_request`` clear comes from a host job and is always
-handled by the stage table, so a host job that names a manual channel starts an automatic handoff,
-and one that names a channel with a search pending is taken as its search result (causes 15 and 16).
+handled by the stage table, so a host job that names a manual channel starts an automatic handoff
+while ``AutoHandoff`` is set, and one that names a channel with a search pending is taken as its
+search result (causes 15 and 16).
 
 An acquisition soft reset drops a running request without an answer. The channel then waits until
 its search timeout or a host job's result ends the wait, and the cancel sent then is ignored by the
@@ -647,8 +650,11 @@ bits, and unlisted bits read as 0 and ignore writes.
      - ``SeqStatus``
      - W1C
      - 0
-     - Sticky bits: 0 ``RecordDropped`` (an event record was lost), 1 ``ResultDropped`` (a handoff or acquisition result that
-       matched no waiting channel), 2 ``CommandRefused``
+     - Sticky bits: 0 ``RecordDropped``, 1 ``ResultDropped``, 2 ``CommandRefused``.
+       ``RecordDropped`` is set when an event record is lost. ``ResultDropped`` is set by a handoff
+       result or an acquisition result naming a channel that no row of the stage table takes (a
+       host job's result for a manual channel while ``AutoHandoff`` is clear, for example), and
+       never by a result that names no channel.
    * - 0x08
      - ``SeqIrqEnable``
      - RW
@@ -704,22 +710,22 @@ bits, and unlisted bits read as 0 and ignore writes.
      - ``SeqPullInWord``
      - RW
      - 0x83010100
-     - Overrides of the pull-in stage, bits 31:8
+     - Overrides of the pull-in stage, bits 31:24, 22:16 and 12:8
    * - 0x34
      - ``SeqNh20Word``
      - RW
      - 0x81010100
-     - Overrides of the NH20 search stage, bits 31:8
+     - Overrides of the NH20 search stage, bits 31:24, 22:16 and 12:8
    * - 0x38
      - ``SeqLossWord``
      - RW
      - 0x83010100
-     - Overrides of the loss stage, bits 31:8
+     - Overrides of the loss stage, bits 31:24, 22:16 and 12:8
    * - 0x40 to 0x4C
      - ``SeqTrackWord0`` to ``SeqTrackWord3``
      - RW
      - 0x91010101, 0x91141401, 0, 0
-     - Overrides of tracking step k in bits 31:8, bit 0 enables the step
+     - Overrides of tracking step k in bits 31:24, 22:16 and 12:8, bit 0 enables the step
    * - 0x50 to 0x5C
      - ``SeqTrackDwell0`` to ``SeqTrackDwell3``
      - RW

@@ -188,6 +188,10 @@ An interval of ``L`` ms of at most 20 starts at a dump with ``k mod L = 0`` and 
 ``k = 19`` dump of its ``L/20``-th NH20 period. Every interval is therefore aligned to the NH20
 period, and every data interval to the 10 ms symbols.
 
+A task's epoch must not wrap, so choose ``PageEpochInit`` such that ``e`` stays below 2^32 while the
+task runs (a millisecond of the GPS week never wraps). At the wrap ``e mod 20`` goes from 15 to 0, so
+the grid and the wipe-off are not continuous across it.
+
 Coherent sums
 -------------
 
