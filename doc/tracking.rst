@@ -973,9 +973,11 @@ reads as its reset value. The configuration bus ``ready`` is low only in the cyc
 takes a dump, because the dump's slot lookup then uses the read port. The looked-up slot is
 registered as it leaves the macro and decoded in the next cycle, so no comparison follows the
 macro's read data in its own cycle. On a switch event the unit reports done for the channel once it has taken a dump of that
-channel with the new generation or a new task, or at once when the channel has not started in the
-unit or the switch started a task. An abort of a channel that still waits for such a dump also
-reports done.
+channel with the new generation or a new task. It reports done at once when the channel has not
+started in the unit, when the switch started a task, or when the switch has ``started`` = 0 and a
+task number other than that of the channel's last start. The last case is a retask whose start
+sample had passed when the old task stopped, after which the channel is idle and sends no dump of
+the new generation. An abort of a channel that still waits for such a dump also reports done.
 
 The unit takes an abort in the first cycle in which no dump is in its integration stage, one abort at
 a time and the lowest channel first. In that cycle it forgets the channel's state, so the next dump
@@ -1303,9 +1305,12 @@ mid-interval discards nothing and that a phase change discards one interval and 
 check that coarse 1 ms sums double the prompt, and abort channels whose packets wait in a full queue
 while the next dump waits at the port, checking that the queued packet is dropped at once, that the
 acknowledge waits for an offered packet to be taken, and that a late dump of the aborted task is
-swallowed. A last directed part aborts channel 3 under the task number that master 2 runs, then
+swallowed. A directed part aborts channel 3 under the task number that master 2 runs, then
 pairs the two and checks that every slave dump is kept and every 1 ms interval gives a pair
-record. Assertions are on and the state starts random.
+record. The last directed part stops a retask whose start sample had passed (a switch with
+``started`` = 0 and a new task number, followed by the old task's last dump) and checks that done
+comes within 16 cycles, then starts the channel again under the same task number and checks that
+an ordinary commit still waits for a dump of its generation. Assertions are on and the state starts random.
 
 .. list-table::
    :header-rows: 1
@@ -1322,6 +1327,8 @@ record. Assertions are on and the state starts random.
      - Dual build, random NH registers
    * - ``idu_single_random``
      - Single-antenna build
+   * - ``idu_stopped_retask``
+     - The stopped retask of the directed parts alone
    * - ``idu_noise_locks_reset``, ``idu_signal_locks_reset``
      - Lock detectors and NH20 search at their reset settings, on noise alone and at 34 dB-Hz of
        total C/N0 (see `Reset lock settings`_)

@@ -791,6 +791,60 @@ module tb_idu #(
     abort_channel(c);
   endtask
 
+  // Retask whose start sample had passed when the old task stopped, then a start and a commit
+  task automatic stopped_retask_test();
+    int c;
+    bit pending;
+    int old_generation;
+    int old_task;
+    c = 6;
+    $display("idu: retask of channel %0d whose start sample had passed, then a start and a commit", c);
+    abort_channel(c);
+    start_channel(c);
+    run_rounds(c, 1, 30);
+
+    // Copy the retask's page, then report the stop with a new task number and no start
+    pending = !channels[c].generation[0];
+    cfg_copy(c, pending);
+    cfg_write(c, pending, 7, $urandom);
+    cfg_write(c, pending, 24, random_integ_word());
+    cfg_write(c, pending, 56, 32'd4);
+    cfg_write(c, pending, 57, 32'(channels[c].nh_phase));
+    old_generation = channels[c].generation;
+    old_task = channels[c].task_num;
+    channels[c].generation = (channels[c].generation + 1) % 256;
+    channels[c].task_num = (channels[c].task_num + 1) % 256;
+    send_switch(c, 1'b0);
+
+    // Send the old task's last dump, which reaches the unit after the switch
+    channels[c].generation = old_generation;
+    channels[c].task_num = old_task;
+    send_dump(c);
+    channels[c].generation = (old_generation + 1) % 256;
+    channels[c].task_num = (old_task + 1) % 256;
+    channels[c].active = 1'b0;
+    repeat (16) @(negedge clk);
+    if (done_expected[c]) fail($sformatf("stopped retask of channel %0d not reported done", c));
+
+    // Start the channel again under the task number of the stop, as the correlator array does
+    repeat (200) @(negedge clk);
+    channels[c].task_num = old_task;
+    start_channel(c);
+    run_rounds(c, 1, 30);
+    if (done_expected[c]) fail($sformatf("start of channel %0d after the stop not reported done", c));
+
+    // An ordinary commit still waits for a dump of its generation
+    commit(c, 1);
+    channels[c].generation = (channels[c].generation + 1) % 256;
+    channels[c].switch_pending = 1'b0;
+    send_switch(c, 1'b0);
+    repeat (40) @(negedge clk);
+    if (!done_expected[c]) fail($sformatf("commit of channel %0d reported done before its dump", c));
+    run_rounds(c, 1, 30);
+    check_end();
+    abort_channel(c);
+  endtask
+
   // Abort channels whose packets wait in the queue while the next dump waits at the port
   task automatic abort_queued_test();
     int drops;
@@ -1300,6 +1354,18 @@ module tb_idu #(
       $finish;
     end
 
+    // Run the stopped retask alone
+    if ($test$plusargs("stopped_retask")) begin
+      stopped_retask_test();
+      if (errors == 0 && packets_checked > 0) begin
+        $display("TEST PASSED");
+      end else begin
+        $display("TEST FAILED: %0d errors", errors);
+        $fatal(1);
+      end
+      $finish;
+    end
+
     // Dump and register read in the first cycle after reset
     $display("idu: dump and register read in the first cycle after reset");
     channels[0].amplitude = 1000.0;
@@ -1377,6 +1443,7 @@ module tb_idu #(
     override_test();
     abort_queued_test();
     if (NumAntennas > 1) slave_after_abort_test();
+    stopped_retask_test();
     $display("idu: %0d NH20 events checked", nh20_events);
 
     // Full-scale pilot on four channels, 100 ms sums

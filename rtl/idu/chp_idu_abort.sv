@@ -36,6 +36,8 @@ module chp_idu_abort
   channel_mask_t done_pending;
   channel_mask_t awaiting;
   generation_t awaited[NumChannels];
+  task_num_t started_task[NumChannels];
+  logic switch_stops;
   logic abort_active;
   channel_t abort_channel;
   logic abort_release;
@@ -52,6 +54,11 @@ module chp_idu_abort
   // Take one abort at a time while no dump is in the window
   assign abort_turn = !front_busy && abort_pending != '0 && !abort_active;
   assign abort_turn_channel = lowest(abort_pending);
+
+  // A switch without a start that changes the task number is a retask whose start sample had passed,
+  // so the channel stops and no dump of the new generation follows
+  assign switch_stops = !ctrl.switch_event.started
+      && ctrl.switch_event.task_num != started_task[ctrl.switch_event.channel];
 
   // Commit completion and abort drain
   always_ff @(posedge clk) begin
@@ -90,7 +97,7 @@ module chp_idu_abort
       end
 
       if (ctrl.switch_valid && 32'(ctrl.switch_event.channel) < NumChannels) begin
-        if (ctrl.switch_event.started || !known[ctrl.switch_event.channel]) begin
+        if (ctrl.switch_event.started || switch_stops || !known[ctrl.switch_event.channel]) begin
           done_next[ctrl.switch_event.channel] = 1'b1;
           awaiting_next[ctrl.switch_event.channel] = 1'b0;
         end else begin
@@ -105,6 +112,16 @@ module chp_idu_abort
       abort_pending <= abort_next;
       done_pending <= done_next;
       awaiting <= awaiting_next;
+    end
+  end
+
+  // Keep the task number of every start
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      for (int c = 0; c < NumChannels; c++) started_task[c] <= '0;
+    end else if (ctrl.switch_valid && ctrl.switch_event.started
+                 && 32'(ctrl.switch_event.channel) < NumChannels) begin
+      started_task[ctrl.switch_event.channel] <= ctrl.switch_event.task_num;
     end
   end
 
