@@ -803,6 +803,9 @@ The array has two testbenches of its own in ``dv/corr``, listed in ``dv/corr/tes
    * - ``corr_array_random``
      - Forty-eight channels with random settings, tick jitter, random backpressure on both
        streams, measurement epochs, rate writes, commits, aborts and restarts
+   * - ``corr_array_task_wrap``
+     - A channel runs task 0, takes 256 aborts and starts again under task 0. Its dumps equal the
+       model's.
    * - ``corr_array_reset``
      - The control sequence, then a reset in mid traffic, requests in the first cycle after reset,
        a restart, and a start from a copy of a slot not written since reset
@@ -820,7 +823,9 @@ with ``$cos``), but by the same author as the RTL, so it finds slips rather than
 document. The bound checkers ``chp_corr_checker`` and ``chp_corr_slice_checker`` assert the tick
 spacing, that every tick reaches each slot once and every running channel processes each sample
 exactly once and in order, that every sample of a dump is processed under one generation, that no
-dump finds its register full, and that dumps of a channel and task leave in period order. They also
+dump finds its register full, and that dumps of a channel and task leave in period order. The
+order check forgets a channel's last dump at every start and abort, because its task number comes
+back after 256 aborts. They also
 assert that the start settings kept in a slice belong to the slot that its pending start or retask
 uses, and that no configuration access comes in the cycle of an arm. The RAM checker asserts that
 the slot RAM never reads a word that has not been written since reset.

@@ -1006,6 +1006,22 @@ module tb_corr_array;
     wait_samples(2000 + 2 * SamplesPerMs + 50);
   endtask
 
+  // A channel whose task number comes back after 256 aborts dumps as a new task
+  task automatic scenario_task_wrap();
+    $display("task_wrap: channel 0 runs task 0, then 256 aborts and a restart under task 0");
+    start_channel(0, 0, sample_counter + 100, 0, 32'h8000_0000, 0, 0, 8, 2, 100, 0);
+    wait_samples(1000);
+    for (int count = 0; count < 256; count++) begin
+      abort_channel(0);
+      while (model[0].abort_pending) @(negedge clk);
+    end
+    wait_samples(10);
+    if (model[0].task_num != 0) fail($sformatf("task number %0d after 256 aborts", model[0].task_num));
+    start_channel(0, 0, sample_counter + 100, 0, 32'h8000_0000, 0, 0, 8, 2, 100, 0);
+    wait_samples(1000);
+    abort_channel(0);
+  endtask
+
   // Retask, refused start, abort with a queued dump, commits held for an NH20 boundary
   task automatic scenario_control();
     bit [31:0] words[PageWords];
@@ -1314,6 +1330,7 @@ module tb_corr_array;
       "reset": scenario_reset();
       "dual": scenario_dual();
       "latch": scenario_latch();
+      "task_wrap": scenario_task_wrap();
       default: begin
         $display("TEST FAILED: unknown test %s", test_name);
         $fatal(1);

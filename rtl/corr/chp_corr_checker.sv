@@ -42,14 +42,35 @@ module chp_corr_checker
   task_num_t delivered_task[NumChannels];
   epoch_t delivered_epoch[NumChannels];
   logic [NumSlices-1:0] dump_overruns;
+  logic [NumChannels-1:0] forget;
+
+  // Forget a channel's last dump at every start and abort, because its task number comes back
+  // after 256 aborts
+  always_comb begin
+    forget = '0;
+    for (int slice = 0; slice < NumSlices; slice++) begin
+      if (switch_in_valid[slice] && switch_in[slice].started
+          && int'(switch_in[slice].channel) < NumChannels) begin
+        forget[switch_in[slice].channel] = 1'b1;
+      end
+      if (abort_in_valid[slice] && int'(abort_in[slice].channel) < NumChannels) begin
+        forget[abort_in[slice].channel] = 1'b1;
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (rst) begin
       delivered <= '0;
-    end else if (out_valid && out_ready && !out_payload.slave) begin
-      delivered[out_payload.channel] <= 1'b1;
-      delivered_task[out_payload.channel] <= out_payload.task_num;
-      delivered_epoch[out_payload.channel] <= out_payload.epoch;
+    end else begin
+      if (out_valid && out_ready && !out_payload.slave) begin
+        delivered[out_payload.channel] <= 1'b1;
+        delivered_task[out_payload.channel] <= out_payload.task_num;
+        delivered_epoch[out_payload.channel] <= out_payload.epoch;
+      end
+      for (int channel = 0; channel < NumChannels; channel++) begin
+        if (forget[channel]) delivered[channel] <= 1'b0;
+      end
     end
   end
 
