@@ -387,10 +387,32 @@ stage are empty, frees the register in that cycle, and copies its dump into the 
 the next cycle through a one-hot select held in flops. It therefore sustains one dump every three
 cycles, the sink's ready never reaches the register enables, and the picker never drives the wide
 select (both are timing paths). A dump that arrives in the take cycle of its own channel's register
-finds it full and is dropped, which the drain bound below excludes. Dumps of one channel leave in period order, and a dump of a channel
-leaves before its next dump is complete. Forty-eight dumps that complete on one sample reach an
-integration unit that takes one every 32 cycles after 1,536 cycles, well inside the 20,460 samples
-of a code period, so the overrun counter stays at zero within the budgets.
+finds it full and is dropped. Dumps of one channel leave in period order, apart from the dropped
+ones, which the overrun counter counts.
+
+Drain bound
+~~~~~~~~~~~
+
+The integration unit takes a dump at most every 32 cycles and takes an offered dump as soon as 32
+cycles have passed since its last one. The collector frees a register in the cycle after the unit
+accepts a dump and offers its dump 2 cycles later, so while any register is full it frees one every
+32 cycles. Because it serves in round-robin order, a full register waits for at most one take of
+each of the other 47 channels. A channel whose dumps come at least 32 × 48 = 1,536 cycles (384
+samples) apart therefore never overruns, whatever the other channels do, and each of its dumps is
+accepted on ``dumps`` before its next one is complete. At the nominal code rate of two samples a
+chip this is a code period of at least 192 chips. A code rate above nominal can shorten a period by
+one sample, so a code of 193 chips or more keeps the bound at any code Doppler. The unit keeps its
+rate while its packet queue has room and it executes no abort (see the tracking document,
+Throughput).
+
+Shorter codes overrun when enough channels run them. Forty-eight channels that all dump every 191
+chips offer 48 dumps every 1,528 cycles, so the collector falls 8 cycles further behind in each
+period until a register is still full when its channel's next dump completes, and that dump is
+dropped. Forty-eight channels on a 64-chip code (a dump every 128 samples) offer three times the
+unit's rate, so about two in three of their dumps are dropped. At 1 ms code periods (81,840 cycles)
+the bound is met many times over, and the overrun counter stays at zero.
+``corr_array_overrun_bound`` (``make test``) runs 48 channels on one sample for 40 periods at 192
+chips without a drop and at 191 chips with drops.
 
 Starting a channel
 ------------------
@@ -803,6 +825,15 @@ The array has two testbenches of its own in ``dv/corr``, listed in ``dv/corr/tes
    * - ``corr_array_random``
      - Forty-eight channels with random settings, tick jitter, random backpressure on both
        streams, measurement epochs, rate writes, commits, aborts and restarts
+   * - ``corr_array_overrun``
+     - Forty-eight channels on a 64-chip code with a sink that takes a dump at most every 32
+       cycles, as the integration unit does. Every dump that arrives equals the model's, the
+       model's dumps that do not arrive equal each channel's overrun counter, and ``CorrStatus``
+       bit 0 is set.
+   * - ``corr_array_overrun_bound``
+     - The drain bound. Forty-eight channels on a 192-chip code dump on one sample for 40 periods
+       into the same sink and drop nothing, then on a 191-chip code they drop dumps, which the
+       counters count.
    * - ``corr_array_task_wrap``
      - A channel runs task 0, takes 256 aborts and starts again under task 0. Its dumps equal the
        model's.
@@ -822,10 +853,12 @@ different form (weights summed over the window in 1/64 chip steps, the carrier t
 with ``$cos``), but by the same author as the RTL, so it finds slips rather than misreadings of the
 document. The bound checkers ``chp_corr_checker`` and ``chp_corr_slice_checker`` assert the tick
 spacing, that every tick reaches each slot once and every running channel processes each sample
-exactly once and in order, that every sample of a dump is processed under one generation, that no
-dump finds its register full, and that dumps of a channel and task leave in period order. The
-order check forgets a channel's last dump at every start and abort, because its task number comes
-back after 256 aborts. They also
+exactly once and in order, that every sample of a dump is processed under one generation, that
+every dropped dump reaches the overrun counter, and that dumps of a channel and task leave in period
+order, each skipped epoch being a dropped dump. The order check forgets a channel's last dump at
+every start and abort, because its task number comes back after 256 aborts. The dump invariant
+checker of the formal document is bound in both testbenches too, and asserts that a dump within
+the drain bound is accepted before its channel's next one is complete. They also
 assert that the start settings kept in a slice belong to the slot that its pending start or retask
 uses, and that no configuration access comes in the cycle of an arm. The RAM checker asserts that
 the slot RAM never reads a word that has not been written since reset.

@@ -8,7 +8,8 @@ when a proof fails, times out or ends undecided, so it passes only when every ta
 The CI run calls it as ``make formal``.
 
 The same properties are written as concurrent assertions in two bound checkers, so every simulation
-that compiles ``rtl/chp_checkers.f`` checks them at the array size it builds.
+that compiles ``rtl/chp_checkers.f`` checks them at the array size it builds. The correlator unit
+testbenches compile the dump invariant checker as well.
 
 Properties
 ----------
@@ -67,9 +68,22 @@ registered state, as the proof flow requires.
      - no
 
 ``dump_held_once`` states that a channel's outstanding dump count equals its full dump register
-plus its dump in the output stage. The two checkers that simulation does not compile rest on the
-proof environment (a code period of at least 48 chips and a consumer that is ready once in every 32
-cycles), which the testbenches do not promise.
+plus its dump in the output stage. A dump that finds its register full is dropped and never counted
+as outstanding. The two checkers that simulation does not compile rest on the proof environment (a
+code period of at least 48 chips and a consumer that is ready once in every 32 cycles), which the
+testbenches do not promise.
+
+The proofs state the order invariant for every dump (the expression ``dumps_ok``, which
+``dump_order_inductive`` contains), because in the proof environment every dump is accepted at
+most 168 cycles after it was produced and the channel's next one comes at least 188 cycles later
+(see Splitting the order proof). In simulation ``dump_consumed_in_order``
+asserts the same rule for each dump that the drain bound covers, and otherwise allows a dump to wait
+behind its channel's next one or to be dropped. A dump is covered when its channel's previous dump
+had been taken from its register at least 32 cycles before it came, its channel's next dump comes at
+least 32 cycles per channel of the build after it (1,536 at full size), and the consumer meanwhile
+never keeps an offered dump waiting for more than 29 cycles, as the integration unit never does. A
+covered dump leaves its register within 1,504 cycles of its arrival at full size, so the next dump
+of the channel is covered again.
 
 A slave slot of the dual build takes its master's sample without running itself. The checker
 counts that cycle as the slot's visit and bounds only the slot's own processing when it is idle.

@@ -14,4 +14,5 @@ rtl/common/chp_ram_check_pkg.sv
 rtl/common/chp_ram_1p_checker.sv
 rtl/corr/chp_corr_checker.sv
 rtl/corr/chp_corr_slice_checker.sv
+formal/chp_corr_dump_invariant_checker.sv
 dv/corr/tb_corr_array.sv

@@ -453,11 +453,15 @@ module tb_corr_array;
   int latch_next_channel = 0;
   bit latch_round_open = 0;
   int overrun_seen = 0;
+  bit overruns_allowed = 0;
+  int model_drops[NumChannels];
 
   // Signal source
   string test_name;
   int tick_gap_extra = 0;
   int dump_ready_period = 1;
+  int dump_ready_gap = 0;
+  int dump_accept_age = 1000;
   int dump_ready_percent = 100;
   int latch_ready_percent = 100;
   bit synthetic_signal = 0;
@@ -626,7 +630,13 @@ module tb_corr_array;
 
   // Ready patterns of the two output streams
   always @(posedge clk) begin
-    if (dump_ready_period > 1) dumps.ready <= cycle % dump_ready_period == 0;
+    int age;
+    age = dumps.valid && dumps.ready ? 1 : dump_accept_age + 1;
+    dump_accept_age <= age;
+    // Take a dump at most every dump_ready_gap cycles, at once when one is offered, as the
+    // integration unit does
+    if (dump_ready_gap > 0) dumps.ready <= age >= dump_ready_gap;
+    else if (dump_ready_period > 1) dumps.ready <= cycle % dump_ready_period == 0;
     else dumps.ready <= $urandom_range(99, 0) < dump_ready_percent;
     latches.ready <= $urandom_range(99, 0) < latch_ready_percent;
   end
@@ -766,6 +776,13 @@ module tb_corr_array;
       return;
     end
     optional_dumps[channel].delete();
+    // Where overruns are allowed, the dumps the model has ahead of the one seen were dropped
+    if (overruns_allowed) begin
+      while (expected[channel].size() > 1 && expected[channel][0].value.epoch != seen.epoch) begin
+        void'(expected[channel].pop_front());
+        model_drops[channel]++;
+      end
+    end
     if (expected[channel].size() == 0) begin
       fail($sformatf("unexpected dump of channel %0d epoch %0d", channel, seen.epoch));
       return;
@@ -894,10 +911,10 @@ module tb_corr_array;
     for (int channel = 0; channel < NumChannels; channel++) begin
       csr_access(0, CorrChannelCountersBase + 4 * channel, 0, value, error);
       if (error) fail("counter read answered an error");
-      if (value[CorrCountOverrunLsb+:8] != 0) begin
-        overrun_seen += value[CorrCountOverrunLsb+:8];
-        fail($sformatf("channel %0d dropped %0d dumps", channel, value[CorrCountOverrunLsb+:8]));
-      end
+      overrun_seen += value[CorrCountOverrunLsb+:8];
+      if (value[CorrCountOverrunLsb+:8] != 8'(model_drops[channel] > 255 ? 255 : model_drops[channel]))
+        fail($sformatf("channel %0d overrun count %0d, expected %0d", channel,
+                       value[CorrCountOverrunLsb+:8], model_drops[channel]));
       if (value[CorrCountMissedLsb+:8] != 8'(model[channel].missed_count))
         fail($sformatf("channel %0d missed count %0d, expected %0d", channel,
                        value[CorrCountMissedLsb+:8], model[channel].missed_count));
@@ -1004,6 +1021,75 @@ module tb_corr_array;
       start_channel(channel, channel, 2000, 0, 32'h8000_0000, $urandom(), 0, 8, 2, CodeLength, 0);
     end
     wait_samples(2000 + 2 * SamplesPerMs + 50);
+  endtask
+
+  // Start every channel on one sample with a code of the given length
+  task automatic start_all(int length);
+    bit [63:0] start = sample_counter + 1000;
+    for (int channel = 0; channel < NumChannels; channel++) begin
+      start_channel(channel, channel, start, 0, 32'h8000_0000, $urandom(), 0, 8, 2, length, 0);
+    end
+  endtask
+
+  // Abort every channel, one at a time
+  task automatic abort_all();
+    for (int channel = 0; channel < NumChannels; channel++) begin
+      abort_channel(channel);
+      while (model[channel].abort_pending) @(negedge clk);
+    end
+  endtask
+
+  function automatic int total_drops();
+    int total = 0;
+    for (int channel = 0; channel < NumChannels; channel++) total += model_drops[channel];
+    return total;
+  endfunction
+
+  // Forty-eight channels on a 64-chip code, a dump every 128 samples, which a sink taking one dump
+  // every 32 cycles cannot drain. Every dump that arrives must equal the model's, and every one the
+  // model has that does not arrive must be counted.
+  task automatic scenario_overrun();
+    bit [31:0] value;
+    bit error;
+    $display("overrun: %0d channels on a 64-chip code, sink taking a dump at most every 32 cycles",
+             NumChannels);
+    overruns_allowed = 1;
+    dump_ready_gap = 32;
+    start_all(64);
+    wait_samples(7000);
+    $display("overrun: sink at full rate, so that the last drops are followed by a dump");
+    dump_ready_gap = 0;
+    dump_ready_percent = 100;
+    wait_samples(1000);
+    $display("overrun: %0d dumps dropped in the model's count", total_drops());
+    if (total_drops() == 0) fail("no dump was dropped");
+    csr_access(0, CorrStatus, 0, value, error);
+    if (error || !value[CorrStatusDumpOverrun]) fail($sformatf("status %h shows no dump overrun", value));
+    abort_all();
+  endtask
+
+  // At the shortest code period of the correlator document no dump is dropped, and one chip less
+  // drops dumps
+  task automatic scenario_bound();
+    int periods = 40;
+    $display("bound: %0d channels on a 192-chip code on one sample, sink taking a dump at most every 32 cycles",
+             NumChannels);
+    dump_ready_gap = 32;
+    start_all(192);
+    wait_samples(1000 + 384 * periods);
+    abort_all();
+    drain();
+    if (total_drops() != 0) fail($sformatf("%0d dumps dropped at 192 chips", total_drops()));
+    $display("bound: the same on a 191-chip code");
+    overruns_allowed = 1;
+    start_all(191);
+    wait_samples(1000 + 382 * periods);
+    dump_ready_gap = 0;
+    dump_ready_percent = 100;
+    wait_samples(1000);
+    $display("bound: %0d dumps dropped at 191 chips", total_drops());
+    if (total_drops() == 0) fail("no dump was dropped at 191 chips");
+    abort_all();
   endtask
 
   // A channel whose task number comes back after 256 aborts dumps as a new task
@@ -1297,7 +1383,10 @@ module tb_corr_array;
       cos_table[j] = int'($floor(15.0 * $cos(2.0 * 3.14159265358979 * (real'(j) + 0.5) / 16.0) + 0.5));
       sin_table[j] = int'($floor(15.0 * $sin(2.0 * 3.14159265358979 * (real'(j) + 0.5) / 16.0) + 0.5));
     end
-    for (int channel = 0; channel < NumChannels; channel++) model[channel] = new(channel);
+    for (int channel = 0; channel < NumChannels; channel++) begin
+      model[channel] = new(channel);
+      model_drops[channel] = 0;
+    end
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     read_cases();
 
@@ -1330,6 +1419,8 @@ module tb_corr_array;
       "reset": scenario_reset();
       "dual": scenario_dual();
       "latch": scenario_latch();
+      "overrun": scenario_overrun();
+      "bound": scenario_bound();
       "task_wrap": scenario_task_wrap();
       default: begin
         $display("TEST FAILED: unknown test %s", test_name);

@@ -16,6 +16,7 @@ module chp_corr_checker
     input logic  [          NumSlices-1:0]      dump_valid,
     input logic  [          NumSlices-1:0][1:0] dump_slot,
     input logic  [        NumChannels-1:0]      dump_full,
+    input logic  [        NumChannels-1:0]      dump_overrun,
     input logic                                 out_valid,
     input logic                                 out_ready,
     input dump_t                                out_payload,
@@ -37,12 +38,28 @@ module chp_corr_checker
     input channel_t                   rate_channel
 );
 
-  // Shadow of the last dump delivered per channel
+  // Shadow of the last dump delivered per channel, and of the channel's dumps dropped since then
   logic [NumChannels-1:0] delivered;
   task_num_t delivered_task[NumChannels];
   epoch_t delivered_epoch[NumChannels];
+  epoch_t drops_pending[NumChannels];
   logic [NumSlices-1:0] dump_overruns;
+  logic [NumChannels-1:0] dropped;
+  logic [NumChannels-1:0] dropped_q;
   logic [NumChannels-1:0] forget;
+  logic in_order;
+  epoch_t skipped;
+
+  // Find the dumps that find their register full, which are dropped
+  always_comb begin
+    dropped = '0;
+    for (int slice = 0; slice < NumSlices; slice++) begin
+      channel_t channel;
+      channel = channel_t'(slice * SlotsPerSlice + int'(dump_slot[slice]));
+      dump_overruns[slice] = dump_valid[slice] && dump_full[channel];
+      if (dump_overruns[slice]) dropped[channel] = 1'b1;
+    end
+  end
 
   // Forget a channel's last dump at every start and abort, because its task number comes back
   // after 256 aborts
@@ -59,27 +76,38 @@ module chp_corr_checker
     end
   end
 
+  // Check the epoch step of a delivered dump against the drops of its channel since the last one
+  always_comb begin
+    skipped = out_payload.epoch - delivered_epoch[out_payload.channel] - 1'b1;
+    in_order = skipped <= drops_pending[out_payload.channel];
+  end
+
   always_ff @(posedge clk) begin
     if (rst) begin
       delivered <= '0;
+      dropped_q <= '0;
+      for (int channel = 0; channel < NumChannels; channel++) drops_pending[channel] <= '0;
     end else begin
+      dropped_q <= dropped;
+      for (int channel = 0; channel < NumChannels; channel++) begin
+        if (dropped[channel]) drops_pending[channel] <= drops_pending[channel] + 1'b1;
+      end
       if (out_valid && out_ready && !out_payload.slave) begin
         delivered[out_payload.channel] <= 1'b1;
         delivered_task[out_payload.channel] <= out_payload.task_num;
         delivered_epoch[out_payload.channel] <= out_payload.epoch;
+        if (delivered[out_payload.channel]
+            && delivered_task[out_payload.channel] == out_payload.task_num) begin
+          drops_pending[out_payload.channel] <= drops_pending[out_payload.channel] - skipped
+              + epoch_t'(dropped[out_payload.channel]);
+        end
       end
       for (int channel = 0; channel < NumChannels; channel++) begin
-        if (forget[channel]) delivered[channel] <= 1'b0;
+        if (forget[channel]) begin
+          delivered[channel] <= 1'b0;
+          drops_pending[channel] <= '0;
+        end
       end
-    end
-  end
-
-  // A dump that finds its register full would be dropped
-  always_comb begin
-    for (int slice = 0; slice < NumSlices; slice++) begin
-      channel_t channel;
-      channel = channel_t'(slice * SlotsPerSlice + int'(dump_slot[slice]));
-      dump_overruns[slice] = dump_valid[slice] && dump_full[channel];
     end
   end
 
@@ -115,9 +143,10 @@ module chp_corr_checker
       proc_slot
   ) == proc_slot - 2'd1);
 
-  // Each dump is consumed before the channel's next one, within the budgets
-  no_dump_overrun :
-  assert property (@(posedge clk) disable iff (rst) dump_overruns == '0);
+  // Every dropped dump reaches the overrun counters. Where the correlator document promises no
+  // overrun, the dump invariant checker forbids it.
+  dump_overrun_counted :
+  assert property (@(posedge clk) disable iff (rst) dump_overrun == dropped_q);
 
   // The output holds its dump until it is taken
   dump_output_stable :
@@ -126,12 +155,12 @@ module chp_corr_checker
       out_payload
   ));
 
-  // Dumps of one channel and task leave in period order
+  // Dumps of one channel and task leave in period order, and each epoch they skip was dropped
   dump_order :
   assert property (@(posedge clk) disable iff (rst)
     out_valid && out_ready && !out_payload.slave && delivered[out_payload.channel]
         && delivered_task[out_payload.channel] == out_payload.task_num
-    |-> out_payload.epoch == delivered_epoch[out_payload.channel] + 1'b1);
+    |-> in_order);
 
   // No switch or abort report is lost, and the latch stream ends before the next epoch
   no_event_lost :
@@ -172,6 +201,7 @@ bind chp_corr chp_corr_checker #(
     .dump_valid(dump_valid),
     .dump_slot(dump_slot),
     .dump_full(dump_full),
+    .dump_overrun(dump_overrun),
     .out_valid(dumps.valid),
     .out_ready(dumps.ready),
     .out_payload(dumps.payload),
