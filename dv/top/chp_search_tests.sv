@@ -564,11 +564,136 @@ package chp_search_tests;
     bench.finish();
   endtask
 
+  // Start words that the configuration bus writes for one channel
+  class start_words_watch extends chp_subscriber;
+    int channel;
+    logic [31:0] words[PageWords];
+    int rate_writes;
+
+    function new(int channel);
+      this.channel = channel;
+    endfunction
+
+    virtual function void cfg(cfg_access_t access);
+      if (int'(access.channel) != channel || access.op != CfgWrite) return;
+      if (int'(access.word) < PageWords) words[int'(access.word)] = access.data;
+      if (access.word == PageCodeRate) rate_writes++;
+    endfunction
+  endclass
+
+  // Capture, search one bin and one block, and hand a manual channel off from the result with
+  // SeqCommand. The satellite lies 0.45 to 0.55 chip off the snapshot's chip grid, so that the start
+  // must come closer to the signal than the peak's own chip, which only an interpolation pulling
+  // toward the signal achieves. The front-end model samples the chips at two points a chip, so the
+  // search's powers stay the same over half a chip of code phase, and half a chip off the grid is
+  // the middle of such a step.
+  task automatic test_search_handoff(chp_env env, string name);
+    search_bench bench = new(env, name);
+    start_words_watch words = new(bench.channel);
+    acq_result_regs_t result;
+    real off_grid = 0.45 + 0.1 * chp_random::uniform();
+    real grid_distance = off_grid < 0.5 ? off_grid : 1.0 - off_grid;
+    longint centre;
+    longint start_sample;
+    real chips;
+    real replica;
+    real error;
+    int rate_writes;
+    int mark;
+    int index;
+
+    env.subscribe(words);
+    bench.channel_prn = chp_l5_code::random_prn();
+    bench.satellite = new(bench.channel_prn);
+    bench.satellite.cn0_dbhz = 50.0;
+    bench.satellite.doppler_rate_hz_s = 0.0;
+    bench.search_bin = 0;
+    bench.satellite.doppler_hz = real'(chp_random::range(-300, 300));
+    bench.satellite.code_phase_chips = real'(chp_random::range(0, 200_000)) + chp_random::uniform();
+    bench.satellite.carrier_phase_cycles = chp_random::uniform();
+    env.fe.add_satellite(bench.satellite);
+    bench.acq.corr.begin_test();
+    bench.acq.setup_ring();
+
+    // Send the sequencer's records to ring 2, so that ring 3 holds acquisition records alone
+    env.host.write_ok(ring_address(EventRing, DmaRingControl), 32'd0);
+    env.host.write_ok(ring_address(EventRing, DmaRingBaseLo), EventRingBase[31:0]);
+    env.host.write_ok(ring_address(EventRing, DmaRingBaseHi), 32'(EventRingBase[39:32]));
+    env.host.write_ok(ring_address(EventRing, DmaRingSize), 32'(EventRingSize));
+    env.host.write_ok(ring_address(EventRing, DmaRingControl), 32'd1);
+    env.host.write_ok(WindowDma + 16'(DmaRingMap), (32'(DmaRingMapReset) & ~(32'h3 << (2 * SeqRecordSource)))
+                      | (32'(EventRing) << (2 * SeqRecordSource)));
+
+    // Keep the channel manual until the host hands it off, with a pull-in that outlasts the test
+    bench.write_generator_page(bench.channel);
+    bench.write_seq(SeqHandoffTimeout, 32'd4);
+    bench.write_seq(SeqPullInTimeout, 32'd200);
+    bench.write_seq(SeqStartLead, 32'(SamplesPerMs));
+    bench.write_seq(SeqControl, 32'd0);
+    bench.write_seq(SeqStatus, 32'hFFFF_FFFF);
+
+    // Place the chips off the grid of the decimated samples just before the capture
+    centre = (longint'(bench.acq.corr.now()) + 2_000) & ~longint'(1);
+    chips = bench.satellite.code_phase_at(centre + bench.acq.corr.offset);
+    bench.satellite.code_phase_chips += 0.75 + off_grid - (chips - $floor(chips));
+    chp_report::info(name, $sformatf(
+                     "satellite PRN %0d at %.1f Hz, %.1f dB-Hz, %.3f chip off the snapshot grid, channel %0d manual",
+                     bench.satellite.prn, bench.satellite.doppler_hz, bench.satellite.cn0_dbhz, off_grid,
+                     bench.channel));
+
+    // Capture, load the code and search one bin of one block in an unnamed job
+    bench.acq.blocks = 1;
+    bench.acq.start_capture();
+    bench.acq.load_code(bench.satellite.prn, "host search");
+    bench.acq.finish_capture();
+    bench.host_search("host search", -1, 0, result);
+    chp_report::info(name, $sformatf("result: lag word 0x%08h, power %0d, early %0d, late %0d, true lag %.3f",
+                                     result.lag[0], result.power[0], result.early[0], result.late[0],
+                                     capture_lag(bench.satellite, bench.acq.capture_time, bench.acq.corr.offset)));
+
+    // Hand the channel off from the held result
+    mark = bench.stages.changes.size();
+    rate_writes = words.rate_writes;
+    bench.write_seq(SeqCommand, (32'(SeqCommandHandoff) << SeqCommandOpLsb) | 32'(bench.channel));
+    bench.wait_cause(CauseHostHandoff, mark, 20_000, index);
+    bench.wait_cause(CauseHandoffDone, mark, 200_000, index);
+    for (int waited = 0; waited < 200_000 && words.rate_writes == rate_writes; waited += 100) env.cycles(100);
+    if (words.rate_writes == rate_writes) begin
+      chp_report::error(name, "no start words written after the handoff");
+      bench.finish();
+      return;
+    end
+
+    // Compare the start code phase with the satellite's at the start sample
+    start_sample = longint'({words.words[PageStartHi], words.words[PageStartLo]});
+    chips = bench.satellite.code_phase_at(start_sample + bench.acq.corr.offset);
+    chips -= real'(CodeLength) * $floor(chips / real'(CodeLength));
+    replica = real'(words.words[13]) + real'(words.words[PageCodeFraction]) / 4294967296.0;
+    error = chips - replica;
+    error -= real'(CodeLength) * $floor(error / real'(CodeLength) + 0.5);
+    chp_report::info(name, $sformatf(
+                     "start at sample %0d: replica at chip %.3f, satellite at chip %.3f, error %.3f chip",
+                     start_sample, replica, chips, error));
+    bench.check(error <= 0.25 && error >= -0.25, $sformatf(
+                "handoff start %.3f chip from the satellite's code phase, budget 0.25 chip (snapshot %.3f chip off grid)",
+                error, off_grid));
+    bench.check((error < 0.0 ? -error : error) < grid_distance, $sformatf(
+                "handoff start %.3f chip from the satellite, no closer than the nearest chip of the grid at %.3f chip",
+                error, grid_distance));
+
+    // Let the channel run under the correlator model, then end its pull-in
+    bench.acq.corr.wait_dumps(3, 600_000);
+    env.host.abort(bench.channel);
+    env.cycles(5_000);
+    bench.finish();
+  endtask
+
   task automatic run(chp_env env, string name, output bit found);
     found = 1;
     case (name)
       "search_cancel": test_search_cancel(env, name);
       "search_tag": test_search_tag(env, name);
+      "search_handoff": test_search_handoff(env, name);
       default: found = 0;
     endcase
   endtask

@@ -17,6 +17,9 @@ package chp_top_tests;
   localparam logic [15:0] TbControl = WindowTimebase + 16'h000;
   localparam logic [15:0] TbEpochPeriod = WindowTimebase + 16'h004;
   localparam int unsigned EpochEnableBit = 0;
+  localparam logic [15:0] CorrStatus = WindowCorr + 16'h004;
+  localparam longint CommitClearCycles = 1_000;
+  localparam int ShortCode = 64;
 
   // Register accesses checked against the register model
   class regs_checker;
@@ -866,6 +869,236 @@ package chp_top_tests;
     bench.end_test();
   endtask
 
+  // Switches of one channel with the cycle each was reported in
+  class switch_log extends chp_subscriber;
+    chp_env env;
+    int channel;
+    switch_t items[$];
+    longint cycles[$];
+
+    function new(chp_env env, int channel);
+      this.env = env;
+      this.channel = channel;
+    endfunction
+
+    virtual function void switch_event(switch_t item);
+      if (int'(item.channel) != channel) return;
+      items.push_back(item);
+      cycles.push_back(env.cycle);
+    endfunction
+  endclass
+
+  // Retask whose start sample passes before the old task's last code epoch, then a start that must run
+  task automatic test_retask_passed_start(chp_env env);
+    corr_bench bench = new(env);
+    chp_satellite satellite = random_satellite(chp_l5_code::random_prn());
+    chp_channel_setup setup = new();
+    int channel = chp_random::range(0, env.num_channels - 1);
+    int code_length = chp_random::range(6_000, 6_500);
+    switch_log switches = new(env, channel);
+    rx_time_t retask_start;
+    longint switch_cycle;
+    int seen;
+    int dumps;
+    int waited;
+    logic [31:0] status;
+    logic [31:0] global;
+
+    env.subscribe(switches);
+    env.fe.add_satellite(satellite);
+    bench.begin_test();
+
+    // Start the channel on a code of a few thousand chips
+    setup.from_satellite(satellite, bench.now() + 4000, bench.offset);
+    setup.write_page(env.host, channel);
+    env.host.write_ok(chp_host::page_address(channel, PageCodeLengths),
+                      (32'(XaShortCycle) << XaShortLsb) | 32'(code_length));
+    env.host.start(channel);
+    chp_report::info("test", $sformatf("channel %0d started on a %0d-chip code at sample %0d", channel, code_length,
+                                       setup.start_sample));
+    bench.wait_dumps(2);
+
+    // Retask just after a dump, with the start sample 200 samples ahead and the next code epoch far off
+    dumps = bench.model.dumps_checked;
+    while (bench.model.dumps_checked == dumps) env.cycles(1);
+    seen = switches.items.size();
+    retask_start = bench.now() + 200;
+    env.host.write_ok(chp_host::page_address(channel, PageStartLo), retask_start[31:0]);
+    env.host.write_ok(chp_host::page_address(channel, PageStartHi), retask_start[63:32]);
+    env.host.start(channel);
+    chp_report::info("test", $sformatf("retask at sample %0d with start sample %0d", bench.now(), retask_start));
+
+    // Expect the stop one code period later, reported with started clear
+    for (waited = 0; switches.items.size() == seen && waited < 8 * code_length + 20_000; waited += 16) env.cycles(16);
+    if (switches.items.size() == seen) begin
+      chp_report::error("test", "retask never reported its switch");
+      bench.end_test();
+      return;
+    end
+    switch_cycle = switches.cycles[seen];
+    if (switches.items[seen].started) begin
+      chp_report::error("test", $sformatf("switch of the retask reported started, start sample %0d had passed",
+                                          retask_start));
+    end
+
+    // Expect the commit to complete within a few cycles of the switch
+    do begin
+      bench.channel_status(channel, status);
+      env.host.read_ok(RegStatus, global);
+    end while ((status[ChannelCommitBit] || global[StatusCommitPending])
+               && env.cycle - switch_cycle < CommitClearCycles);
+    chp_report::info("test", $sformatf("%0d cycles after the switch: channel status 0x%08h, RegStatus 0x%08h",
+                                       env.cycle - switch_cycle, status, global));
+    if (status[ChannelCommitBit] || global[StatusCommitPending] || status[ChannelRunningBit]) begin
+      chp_report::error("test", $sformatf(
+                        "channel %0d status 0x%08h, RegStatus 0x%08h %0d cycles after the retask's switch with started clear",
+                        channel, status, global, env.cycle - switch_cycle));
+    end
+
+    // Start the idle channel later, on its own start sample
+    setup.from_satellite(satellite, bench.now() + 6000, bench.offset);
+    env.host.write_ok(chp_host::page_address(channel, PageStartLo), setup.start_sample[31:0]);
+    env.host.write_ok(chp_host::page_address(channel, PageStartHi), setup.start_sample[63:32]);
+    env.host.start(channel);
+    chp_report::info("test", $sformatf("start of channel %0d at sample %0d", channel, setup.start_sample));
+    bench.wait_not_busy(channel, 400_000);
+    bench.wait_dumps(3, 400_000);
+    bench.channel_status(channel, status);
+    if (!status[ChannelRunningBit]) chp_report::error("test", $sformatf("status 0x%08h after the start", status));
+    bench.end_test();
+  endtask
+
+  // Abort a channel 256 times so that its task number comes back to 0, then start it again
+  task automatic test_abort_task_wrap(chp_env env);
+    corr_bench bench = new(env);
+    chp_satellite satellite = random_satellite(chp_l5_code::random_prn());
+    chp_channel_setup setup = new();
+    int channel = chp_random::range(0, env.num_channels - 1);
+    int aborts = 256;
+    logic [31:0] status;
+
+    void'($value$plusargs("aborts=%d", aborts));
+    env.fe.add_satellite(satellite);
+    bench.begin_test();
+    setup.from_satellite(satellite, bench.now() + 4000, bench.offset);
+    bench.start_channel(channel, setup);
+    bench.wait_dumps(2);
+    bench.channel_status(channel, status);
+    chp_report::info("test", $sformatf("channel %0d runs task %0d", channel, status[ChannelTaskLsb+:8]));
+
+    // Abort it until the task number wraps
+    for (int n = 0; n < aborts; n++) begin
+      env.host.abort(channel);
+      bench.wait_not_busy(channel, 20_000);
+      if (n % 64 == 63) chp_report::info("test", $sformatf("%0d aborts done", n + 1));
+    end
+    bench.model.settle_drops(channel);
+    bench.channel_status(channel, status);
+    chp_report::info("test", $sformatf("status 0x%08h after %0d aborts", status, aborts));
+    if (status[ChannelTaskLsb+:8] != 8'(aborts) || status[ChannelRunningBit])
+      chp_report::error("test", $sformatf("status 0x%08h after %0d aborts, expected idle with task %0d", status,
+                                          aborts, aborts % 256));
+
+    // Run the task number again
+    setup.from_satellite(satellite, bench.now() + 4000, bench.offset);
+    bench.start_channel(channel, setup);
+    bench.wait_dumps(4, 400_000);
+    bench.end_test();
+  endtask
+
+  // Correlator model that lets a channel's dump overrun, so that a dump missing at the sink counts
+  // as one that found its channel's dump register full
+  class overrun_model extends ref_corr_model;
+    int missing[];
+
+    function new(int num_channels, int num_antennas);
+      super.new(num_channels, num_antennas);
+      missing = new[num_channels];
+    endfunction
+
+    virtual function void dump(dump_t item);
+      corr_channel ch;
+      if (int'(item.channel) < num_channels) begin
+        advance(cycle - 1);
+        ch = channels[item.channel];
+        while (ch.dumps.size() > 0 && ch.dumps[0].dump.task_num == item.task_num
+               && ch.dumps[0].dump.sample_time < item.sample_time) begin
+          void'(ch.dumps.pop_front());
+          missing[item.channel]++;
+        end
+      end
+      super.dump(item);
+    endfunction
+
+    // Count what never arrived once the samples have stopped and the array has drained
+    function void settle_missing();
+      advance(longint'(1) << 62);
+      foreach (channels[c]) begin
+        missing[c] += channels[c].dumps.size();
+        channels[c].dumps.delete();
+      end
+    endfunction
+  endclass
+
+  // Every channel on a 64-chip code, a dump every 128 samples on one sample, more than the sink takes
+  task automatic test_dump_overrun(chp_env env);
+    corr_bench bench = new(env);
+    overrun_model model = new(env.num_channels, env.num_antennas);
+    chp_satellite satellite = random_satellite(chp_l5_code::random_prn());
+    chp_channel_setup setup;
+    rx_time_t start;
+    int periods = 40;
+    int total = 0;
+    logic [31:0] counters;
+    logic [31:0] corr_status;
+
+    void'($value$plusargs("periods=%d", periods));
+
+    // Put the overrun model in place of the bench's own
+    foreach (env.subscribers[s]) if (env.subscribers[s] == bench.model) env.subscribers[s] = model;
+    bench.model = model;
+    env.fe.add_satellite(satellite);
+    bench.begin_test();
+    env.host.write_ok(CorrStatus, 32'hF);
+    start = bench.now() + 12_000;
+    for (int c = 0; c < env.num_channels; c++) begin
+      setup = new(satellite.prn);
+      setup.start_sample = start;
+      setup.carrier_phase = $urandom;
+      setup.carrier_freq = 32'($rtoi(satellite.doppler_hz / SampleRateHz * 4294967296.0));
+      setup.epoch_init = $urandom;
+      setup.write_page(env.host, c);
+      env.host.write_ok(chp_host::page_address(c, PageCodeLengths), (32'(XaShortCycle) << XaShortLsb) | ShortCode);
+      env.host.start(c);
+    end
+    chp_report::info("test", $sformatf("%0d channels start on a %0d-chip code at sample %0d", env.num_channels,
+                                       ShortCode, start));
+    bench.wait_sample(start + rx_time_t'(periods * 2 * ShortCode));
+
+    // Stop, drain, and compare each channel's overrun counter with its missing dumps
+    env.fe.stop();
+    env.cycles(8_000);
+    model.settle_missing();
+    for (int c = 0; c < env.num_channels; c++) begin
+      int expected = model.missing[c] > 255 ? 255 : model.missing[c];
+      env.host.read_ok(CorrChannelCounters + 16'(4 * c), counters);
+      total += model.missing[c];
+      if (int'(counters[7:0]) != expected) begin
+        chp_report::error("test", $sformatf("channel %0d: overrun counter %0d, %0d dumps missing", c, counters[7:0],
+                                            model.missing[c]));
+      end
+    end
+    env.host.read_ok(CorrStatus, corr_status);
+    chp_report::info("test", $sformatf("%0d dumps checked, %0d missing, CorrStatus 0x%08h", model.dumps_checked,
+                                       total, corr_status));
+    if (total == 0) chp_report::error("test", "no dump overran, so the case was not exercised");
+    if (corr_status[0] != (total > 0)) chp_report::error("test", $sformatf("CorrStatus 0x%08h with %0d dumps missing",
+                                                                         corr_status, total));
+    model.final_check();
+    bench.commits.final_check();
+    env.fe.resume();
+  endtask
+
   task automatic run(chp_env env, string name, output bit found);
     found = 1;
     case (name)
@@ -886,6 +1119,9 @@ package chp_top_tests;
       "pair": test_pair(env);
       "pair_commit": test_pair_commit(env);
       "pair_retask": test_pair_retask(env);
+      "retask_passed_start": test_retask_passed_start(env);
+      "abort_task_wrap": test_abort_task_wrap(env);
+      "dump_overrun": test_dump_overrun(env);
       default: found = 0;
     endcase
   endtask

@@ -597,6 +597,79 @@ package chp_track_tests;
     bench.finish_tracking();
   endtask
 
+  // Three channels on a code of a few hundred chips under the FLL, PLL2 and PLL3, each with a series
+  // of correlator-group commits while it runs
+  task automatic test_short_code_commit(chp_env env, string name);
+    track_bench bench = new(env, name);
+    ref_config_pkg::ref_commit_checker commits = new(env);
+    longint start = 20_000;
+    int code_length = chp_random::range(300, 800);
+    int rounds = 3;
+    loop_gains_t gains[3];
+    logic [31:0] status;
+    int overruns;
+    int missed;
+    int stale;
+
+    void'($value$plusargs("rounds=%d", rounds));
+    gains[0] = fll_gains(5.0, 1.0e-3, 1, 0.2, CarrierAid);
+    gains[1] = pll2_gains(5.0, 1.0e-3, 0.02, 0.2);
+    gains[2] = pll2_gains(5.0, 1.0e-3, 0.02, 0.2);
+    gains[2].loop_type = int'(LoopPll3);
+    gains[2].g3 = 1.0e-3;
+    gains[2].fa2 = 1.0e-3;
+
+    bench.prepare();
+    void'(bench.satellite(5, 900.0, start, 30, 0.2, 50.0));
+
+    // Start the three channels on the short code
+    for (int channel = 0; channel < 3; channel++) begin
+      bench.program_channel(channel, 5, 900.0 + 20.0 * channel, start + 100 * channel, 30, 32'd0, IntegPilot1ms,
+                            gains[channel]);
+      bench.write_page(channel, PageCodeLengths, (32'(XaShortCycle) << XaShortLsb) | 32'(code_length));
+      env.host.start(channel);
+    end
+    bench.info($sformatf("channels 0 to 2 start near sample %0d on a %0d-chip code, loop types 0, 1 and 2", start,
+                         code_length));
+    bench.wait_sample(start + 10 * 2 * code_length);
+
+    // Change the spacing of every channel, one commit a channel at a time, several times
+    for (int round = 0; round < rounds; round++) begin
+      for (int channel = 0; channel < 3; channel++) begin
+        bench.write_page(channel, PageCorrCtrl, (32'd2 << NoiseDelayLsb) | (32'(4 + 4 * round + channel) << SpacingLsb));
+        env.host.commit(channel, 3'b001);
+        for (int waited = 0; waited < 200_000; waited += 200) begin
+          env.host.channel_status(channel, status);
+          if (!status[ChannelCommitBit]) break;
+          env.cycles(200);
+        end
+        if (status[ChannelCommitBit])
+          chp_report::error(name, $sformatf("channel %0d: commit of round %0d still pending, status 0x%08h", channel,
+                                            round, status));
+      end
+      bench.info($sformatf("round %0d of correlator commits complete at sample %0d", round, bench.now()));
+      bench.wait_samples(3 * 2 * code_length);
+    end
+    bench.wait_samples(5 * 2 * code_length);
+
+    // Compare the counters, then drain
+    for (int channel = 0; channel < 3; channel++) begin
+      bench.corr_counters(channel, overruns, missed, stale);
+      bench.info($sformatf("channel %0d: %0d overruns, %0d missed updates, %0d stale writes (model %0d)", channel,
+                           overruns, missed, stale, bench.track.stale_writes[channel]));
+      if (overruns != 0 || stale != bench.track.stale_writes[channel])
+        chp_report::error(name, $sformatf("channel %0d: %0d overruns, %0d stale writes (model %0d)", channel,
+                                          overruns, stale, bench.track.stale_writes[channel]));
+    end
+    env.fe.stop();
+    env.cycles(8_000);
+    commits.final_check();
+    bench.corr.final_check();
+    bench.finish_tracking();
+    if (bench.track.checked_packets < 3 * (10 + 3 * rounds))
+      chp_report::error(name, $sformatf("only %0d packets checked", bench.track.checked_packets));
+  endtask
+
   task automatic run(chp_env env, string name, output bit found);
     found = 1;
     case (name)
@@ -609,6 +682,7 @@ package chp_track_tests;
       "dma_error_midburst": test_dma(env, name, 256, 50, 2, 1);
       "dma_reset": test_dma_reset(env, name);
       "track_dual_closed_loop": test_closed_loop(env, name);
+      "track_short_code_commit": test_short_code_commit(env, name);
       default: found = 0;
     endcase
   endtask
