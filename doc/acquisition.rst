@@ -296,6 +296,10 @@ Every finished job sends one ``acq_result_t``. ``named_channel`` and ``channel``
    * - ``floor_power``
      - Floor mean
 
+``lag`` is the epoch sample q in every result, host job or request, and the sequencer passes it on
+unchanged. The loop engine's handoff program turns it into the chip of the signal at
+``snapshot_time`` (loop document, Handoff).
+
 The result waits for ``ready``. The engine starts no further command until it is taken.
 
 Records

@@ -803,18 +803,26 @@ The acquisition result is read as follows.
    * - ``snapshot_time``
      - Receiver sample index of the snapshot's first sample
    * - ``lag``
-     - Code chip of the signal at ``snapshot_time``, rounded to a whole chip (0 to 10,229)
+     - Code phase ``q`` of the acquisition document (0 to 10,229), the snapshot sample at one sample
+       a chip where the code epoch falls
    * - ``carrier_freq``
      - Centre of the bin of the peak, as a carrier word (cycles per sample × 2^32)
    * - ``peak_power``
-     - Power at ``lag`` in that bin
+     - Power at ``q`` in that bin
    * - ``early_power``, ``late_power``
-     - Power at ``lag - 1`` and ``lag + 1`` chips in the same bin
+     - Power at ``q - 1`` and ``q + 1`` in the same bin
    * - ``below_power``, ``above_power``
-     - Power at ``lag`` in the bins 250 Hz below and above the peak's bin
+     - Power at ``q`` in the bins 250 Hz below and above the peak's bin
 
-A result with all five powers equal (the sequencer's anchor uses 1) interpolates nothing, so its
-start phase is ``lag`` propagated at the bin frequency.
+The program works in chips of the signal. Snapshot sample m holds the decimation filter's output
+centred 1.5 samples before receiver sample ``snapshot_time + 2m`` (front-end document,
+Decimation), so the epoch at snapshot sample ``q`` puts the signal at chip
+``c = (10,230 - q + 0.75) mod 10,230`` at ``snapshot_time``. An epoch one sample later means a
+chip one lower, so ``late_power`` is the power at chip ``c - 1`` and ``early_power`` the power at
+chip ``c + 1``. A result with all five powers equal interpolates nothing, so its start phase is
+``c`` propagated at the bin frequency. The sequencer's anchor, whose time is a full-rate sample at
+the epoch, sets its powers so that the interpolation takes the 0.75 chip back (sequencer document,
+Anchor and reacquisition).
 
 Interpolation
 ~~~~~~~~~~~~~
@@ -844,10 +852,13 @@ span must never pass through the float datapath.
 
 The integer stage reduces ``N`` modulo 20,460 samples (two code periods of samples, one code
 period of chips) by ten conditional subtractions of 20,460 × 2^k for k = 9 down to 0, so
-``m = N mod 20,460`` needs no divider. The whole chips at the start are ``c0 = lag + floor(m / 2)``,
-and the odd sample adds half a chip ``h`` (0.5 when ``N`` is odd, else 0) in the float program.
+``m = N mod 20,460`` needs no divider. The whole chips at the start are
+``c0 = (10,230 - q) + floor(m / 2)``. The float program adds the rest as ``h``, which is the
+0.75 chip of the decimation filter plus half a chip when ``N`` is odd (0.75 or 1.25).
 
-The float program, with the powers read as ``y = float(power >> 1)`` and ``k_cd`` = 1 / (115 ×
+The float program reads the powers as ``y = float(power >> 1)``, with ``yE`` from ``late_power``
+(chip ``c - 1``), ``yL`` from ``early_power`` (chip ``c + 1``), ``yP`` from ``peak_power`` and
+``yB`` and ``yA`` from ``below_power`` and ``above_power``. It uses ``k_cd`` = 1 / (115 ×
 20.46 MHz) (0x2FE9A67B), ``k_code`` = 2^32 / (115 × 20.46 MHz) (0x3FE9A67B) and ``2^24``
 (0x4B800000):
 
@@ -900,7 +911,7 @@ The answer has ``fault`` set, and every word zero, when:
 
 * ``start_time`` is at or before ``snapshot_time``,
 * ``N`` is 2^24 samples (0.82 s) or more,
-* ``lag`` is 10,230 or more,
+* ``q`` is 10,230 or more,
 * the program produces a NaN or an infinity, including from a NaN or infinite input,
 * ``y`` is clamped by ``fix``, so the Doppler term reaches 128 chips,
 * ``u`` or ``v`` is clamped by ``fix``, which needs a Doppler of several megahertz.

@@ -325,7 +325,9 @@ document specifies together with its error budget. The sequencer fills it as fol
    * - ``start_time``
      - Receiver sample index when the request is built plus ``SeqStartLead``
    * - ``result``
-     - The acquisition result, or for a reacquisition the anchor described below
+     - The acquisition result unchanged, or for a reacquisition the anchor described below. Its
+       ``lag`` is the code phase q of the acquisition document, the snapshot sample where the code
+       epoch falls.
 
 The result comes back as ``handoff_result_t`` and its start time, carrier word, code chip, code
 fraction and code rate go into words 58 to 63 of the start commit.
@@ -406,13 +408,15 @@ Anchor and reacquisition
 While a channel is in tracking with no required lock flag clear, the sequencer records its anchor:
 the ``sample_time`` of each of its dumps, where the code is at chip 0 within half a chip, and the
 carrier word of each of its rate writes. A reacquisition hands off from the anchor with an
-acquisition result of ``named_channel`` 1, ``snapshot_time`` = anchor sample, ``lag`` 0,
-``carrier_freq`` = anchor carrier word, and the five powers ``peak_power``, ``early_power``,
-``late_power``, ``below_power`` and ``above_power`` all 1, so the handoff program interpolates
-nothing, with ``floor_power`` 0. The handoff program then propagates the code from the anchor to the
-start sample like any other result. The anchor is valid once the channel has recorded both parts
-since its last handoff from a host command or a named result, which forgets the anchor of the
-previous task.
+acquisition result of ``named_channel`` 1, ``snapshot_time`` = anchor sample, ``lag`` 0 (the
+code epoch falls on the anchor sample), ``carrier_freq`` = anchor carrier word, ``peak_power`` 2,
+``early_power`` 0, ``late_power`` 6, ``below_power`` and ``above_power`` 1, and ``floor_power``
+0. The handoff program adds 0.75 chip for the delay of the decimation filter (loop document,
+Handoff), which a dump's sample time does not have. These powers interpolate the code by -0.75
+chip and the Doppler by 0, so the anchor sample stays at chip 0. The handoff program then
+propagates the code from the anchor to the start sample like any other result. The anchor is valid
+once the channel has recorded both parts since its last handoff from a host command or a named
+result, which forgets the anchor of the previous task.
 
 Whether a channel records its anchor is decided whenever its state word is written, which in
 tracking happens at least at every millisecond step. A change of ``LossMask`` therefore applies to

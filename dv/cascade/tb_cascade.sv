@@ -378,16 +378,18 @@ module tb_cascade
     return 32'(longint'(100_000.0 * amplitude * amplitude + 0.5));
   endfunction
 
-  // Search result from the satellite's truth: the lag rounded to a chip, the true Doppler a given
-  // distance above the bin centre, and noise-free powers of the triangular code correlation and
-  // of a 1 ms coherent block in the neighbouring lags and half bins
+  // Search result from the satellite's truth: the snapshot sample of the code epoch rounded to a
+  // sample, with snapshot sample m centred on the chip 0.75 before the one at receiver time
+  // snapshot + 2m, the true Doppler a given distance above the bin centre, and noise-free powers
+  // of the triangular code correlation and of a 1 ms coherent block in the neighbouring lags and
+  // half bins
   function automatic acq_result_t search_result(int channel, chp_satellite sat, longint snapshot,
                                                 real bin_miss_hz);
     acq_result_t result = '0;
     real chips = sat.code_phase_at(snapshot + offset);
-    real in_period = chips - $floor(chips / real'(CodeLength)) * real'(CodeLength);
-    longint lag = longint'($floor(in_period + 0.5));
-    real delta = in_period - real'(lag);
+    real epoch_sample = 0.75 - chips - $floor((0.75 - chips) / real'(CodeLength)) * real'(CodeLength);
+    longint lag = longint'($floor(epoch_sample + 0.5));
+    real delta = epoch_sample - real'(lag);
     real code[3] = '{triangle(-1.0 - delta), triangle(delta), triangle(1.0 - delta)};
     real doppler[3];
 
@@ -423,7 +425,8 @@ module tb_cascade
   localparam fp32_t KTwo24 = 32'h4B80_0000;
   localparam fp32_t KCodeLength = 32'h461F_D800;
   localparam fp32_t KOne = 32'h3F80_0000;
-  localparam fp32_t KHalf = 32'h3F00_0000;
+  localparam fp32_t KLeadEven = 32'h3F40_0000;
+  localparam fp32_t KLeadOdd = 32'h3FA0_0000;
   localparam longint PeriodSamples = 20_460;
   localparam longint Two24 = 64'd1 << 24;
 
@@ -496,17 +499,18 @@ module tb_cascade
       return answer;
     end
 
-    // Whole chips in integers, the Doppler term in binary32
+    // Whole chips in integers from the chip at the snapshot, the Doppler term in binary32. The sum
+    // after the epoch sample is the chip before.
     residue = span % (2 * PeriodSamples);
-    chips = longint'(result.lag) + residue / 2;
-    code_offset = centroid(32'h3FA0_0000, power32(result.early_power), power32(result.peak_power),
-                           power32(result.late_power));
+    chips = (CodeLength - longint'(result.lag)) + residue / 2;
+    code_offset = centroid(32'h3FA0_0000, power32(result.late_power), power32(result.peak_power),
+                           power32(result.early_power));
     doppler_offset = centroid(32'h4469_8000, power32(result.below_power), power32(result.peak_power),
                               power32(result.above_power));
     f = add32(mul32(fp32_from_int(longint'(result.carrier_freq)), KHzWord), doppler_offset);
     answer.carrier_freq = 32'(fix32(mul32(f, KRateWord)));
     answer.code_rate = 32'(fix32(mul32(f, KCodeWord))) + 32'h8000_0000;
-    x = add32(add32(mul32(fp32_from_int(span), mul32(f, KCodeDoppler)), code_offset), span % 2 == 1 ? KHalf : Fp32Zero);
+    x = add32(add32(mul32(fp32_from_int(span), mul32(f, KCodeDoppler)), code_offset), span % 2 == 1 ? KLeadOdd : KLeadEven);
     y = fix32(mul32(x, KTwo24));
 
     // Samples to the next code epoch
@@ -998,8 +1002,8 @@ module tb_cascade
       real into_epoch = chips - $floor(chips / real'(CodeLength) + 0.5) * real'(CodeLength);
       chp_report::info(test_name, $sformatf("anchor at sample %0d, %0.3f chips from the satellite's epoch",
                                             anchor.snapshot_time, into_epoch));
-      check(anchor.named_channel && anchor.lag == 0 && anchor.peak_power == 1 && anchor.early_power == 1 &&
-            anchor.late_power == 1 && anchor.below_power == 1 && anchor.above_power == 1 &&
+      check(anchor.named_channel && anchor.lag == 0 && anchor.peak_power == 2 && anchor.early_power == 0 &&
+            anchor.late_power == 6 && anchor.below_power == 1 && anchor.above_power == 1 &&
             anchor.floor_power == 0, "anchor result fields differ from the sequencer document");
       check(into_epoch > -0.5 && into_epoch < 0.5, "anchor more than half a chip off the satellite's code epoch");
     end
@@ -1132,12 +1136,12 @@ module tb_cascade
       acq_result_t result = '0;
       real doppler = -4_000.0 + 170.0 * real'(channel);
       real rate = (ChipRateHz + doppler / CarrierCyclesPerChip) / SampleRateHz;
-      real chips = -real'(start - snapshot) * rate;
-      chips = chips - $floor(chips / real'(CodeLength)) * real'(CodeLength);
+      real epoch_sample = real'(start - snapshot) * rate + 0.75;
+      epoch_sample = epoch_sample - $floor(epoch_sample / real'(CodeLength)) * real'(CodeLength);
       result.named_channel = 1'b1;
       result.channel = channel_t'(channel);
       result.snapshot_time = rx_time_t'(snapshot);
-      result.lag = LagWidth'(longint'($floor(chips + 0.5)) % CodeLength);
+      result.lag = LagWidth'(longint'($floor(epoch_sample + 0.5)) % CodeLength);
       result.carrier_freq = carrier_word(doppler);
       result.peak_power = 32'd1;
       result.early_power = 32'd1;

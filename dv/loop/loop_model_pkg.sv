@@ -393,7 +393,8 @@ package loop_model_pkg;
   localparam word_t ConstCodeRate = 32'h3FE9_A67B;
   localparam word_t ConstCodeChips = 32'h461F_D800;
   localparam word_t ConstOne = 32'h3F80_0000;
-  localparam word_t ConstHalf = 32'h3F00_0000;
+  localparam word_t ConstLeadEven = 32'h3F40_0000;
+  localparam word_t ConstLeadOdd = 32'h3FA0_0000;
 
   function automatic word_t power_float(logic [31:0] power);
     return from_integer({1'b0, power[31:1]}, 1'b0);
@@ -433,12 +434,14 @@ package loop_model_pkg;
     elapsed = request.start_time - request.result.snapshot_time;
     if (elapsed >= 64'd1 << 24 || request.result.lag >= CodeLength) return answer;
 
-    // Integer part: whole chips at the nominal two samples per chip
-    whole_chips = int'((elapsed % (2 * CodeLength)) / 2) + int'(request.result.lag);
+    // Integer part: the chip at the snapshot from the epoch sample, then whole chips at the nominal
+    // two samples per chip
+    whole_chips = int'((elapsed % (2 * CodeLength)) / 2) + (CodeLength - int'(request.result.lag));
 
-    // Binary32 part: interpolation and Doppler drift
-    code_offset = run.fmul(peak_offset(run, request.result.early_power, request.result.peak_power,
-                                       request.result.late_power), ConstCodeGain);
+    // Binary32 part: interpolation, with the sum after the epoch sample as the chip before, and
+    // Doppler drift
+    code_offset = run.fmul(peak_offset(run, request.result.late_power, request.result.peak_power,
+                                       request.result.early_power), ConstCodeGain);
     doppler = run.fmul(peak_offset(run, request.result.below_power, request.result.peak_power,
                                    request.result.above_power), ConstDopplerGain);
     doppler = run.fadd(run.fmul(from_integer(request.result.carrier_freq, 1'b0), ConstHz), doppler);
@@ -446,7 +449,7 @@ package loop_model_pkg;
     code_word = to_integer(run.fmul(doppler, ConstCodeRate), 1'b1);
     drift = run.fmul(from_integer(32'(elapsed), 1'b0), run.fmul(doppler, ConstCodeDoppler));
     drift = run.fadd(drift, code_offset);
-    drift_float = run.fadd(drift, elapsed[0] ? ConstHalf : 32'h0);
+    drift_float = run.fadd(drift, elapsed[0] ? ConstLeadOdd : ConstLeadEven);
     drift = to_integer(run.fmul(drift_float, ConstChipScale), 1'b0);
 
     // Chips from the start to the next epoch, and their Doppler share in samples

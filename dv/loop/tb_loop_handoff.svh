@@ -43,12 +43,15 @@ function automatic real triangle(real offset);
   return offset >= 1.0 || offset <= -1.0 ? 0.0 : 1.0 - (offset < 0.0 ? -offset : offset);
 endfunction
 
-// Build an acquisition result of a signal at code phase phase_chips and Doppler doppler_hz
+// Build an acquisition result of a signal at code phase phase_chips and Doppler doppler_hz. The
+// search reports the snapshot sample of the code epoch and its sums one sample before and after
+// it, with snapshot sample m centred on the chip 0.75 before the one at receiver time snapshot + 2m.
 function automatic handoff_request_t model_request(real phase_chips, real bin_hz, real doppler_hz,
                                                    longint unsigned snapshot,
                                                    longint unsigned elapsed, real scale);
   handoff_request_t request;
   int lag;
+  real epoch_sample;
   real offset;
   real frequency[3];
   request = '0;
@@ -57,8 +60,10 @@ function automatic handoff_request_t model_request(real phase_chips, real bin_hz
   request.start_time = snapshot + elapsed;
   request.result.named_channel = 1'b1;
   request.result.snapshot_time = snapshot;
-  lag = int'($floor(phase_chips + 0.5));
-  offset = phase_chips - real'(lag);
+  epoch_sample = real'(CodeLength) - phase_chips + 0.75;
+  epoch_sample = epoch_sample - real'(CodeLength) * $floor(epoch_sample / real'(CodeLength));
+  lag = int'($floor(epoch_sample + 0.5));
+  offset = epoch_sample - real'(lag);
   lag = lag % int'(CodeLength);
   request.result.lag = LagWidth'(lag);
   request.result.carrier_freq = 32'(longint'($floor(bin_hz * 4294967296.0 / SampleRate + 0.5)));
@@ -154,16 +159,25 @@ task automatic run_handoff();
   if (worst_code > CodeBudgetChips) fail("handoff code error over its budget");
   if (worst_doppler > DopplerBudgetHz) fail("handoff Doppler error over its budget");
 
-  // Anchor-style result with every power 1
+  // Anchor result of the sequencer document, whose epoch is at its snapshot time
   begin
     handoff_request_t request;
+    handoff_result_t answer;
+    real chips_per_sample, start_phase, code_error;
     request = model_request(0.0, 1500.0, 1500.0, 64'd1_000_000, 64'd511_500, 1.0e6);
     request.result.lag = '0;
-    request.result.peak_power = 32'd1;
-    request.result.early_power = 32'd1;
-    request.result.late_power = 32'd1;
+    request.result.peak_power = 32'd2;
+    request.result.early_power = 32'd0;
+    request.result.late_power = 32'd6;
     request.result.below_power = 32'd1;
     request.result.above_power = 32'd1;
+    answer = handoff_reference(request);
+    chips_per_sample = (ChipRate + 1500.0 / CarrierToCode) / SampleRate;
+    start_phase = real'(answer.start_time - request.result.snapshot_time) * chips_per_sample;
+    start_phase = start_phase - real'(CodeLength) * $floor(start_phase / real'(CodeLength) + 0.5);
+    code_error = real'(answer.code_fraction) / 4294967296.0 - start_phase;
+    $display("tb_loop: anchor handoff %0.4f chip from its epoch", code_error);
+    if ((code_error < 0 ? -code_error : code_error) > 0.001) fail("anchor handoff off its epoch");
     send_handoff(request);
   end
 

@@ -41,6 +41,11 @@ module chp_loop_handoff
   localparam logic [LeftChipWidth-1:0] PeriodChips = LeftChipWidth'(CodeLength);
   localparam logic [ElapsedWidth-1:0] SamplesPerPeriod = ElapsedWidth'(2 * CodeLength);
 
+  // The decimation filter centres snapshot sample m 1.5 samples before its receiver time, so the
+  // chip at the snapshot time is 0.75 chip past the one its epoch sample gives
+  localparam float_t LeadEven = 32'h3F40_0000;
+  localparam float_t LeadOdd = 32'h3FA0_0000;
+
   typedef enum logic [2:0] {
     HandoffIdle,
     HandoffReduce,
@@ -73,6 +78,7 @@ module chp_loop_handoff
   logic signed [31:0] code_offset;
   logic signed [31:0] left_offset;
   logic signed [31:0] period_offset;
+  logic [ChipWidth-1:0] lag_chip;
   logic [ChipWidth-1:0] chip_start;
   logic [ChipWidth-1:0] chips_left;
   logic [LeftWidth-1:0] left_raw;
@@ -131,15 +137,16 @@ module chp_loop_handoff
   assign step_divisor = SamplesPerPeriod << (ReduceSteps - 1 - 32'(step));
   assign remainder_sum = (ElapsedWidth + 1)'(ripple_sum(TimeWidth'(remainder), ~TimeWidth'(step_divisor), 1'b1));
 
-  // Powers enter the converter halved, so that every word reads as a positive integer
-  assign operand_early = {1'b0, request.result.early_power[31:1]};
-  assign operand_late = {1'b0, request.result.late_power[31:1]};
+  // Halve the powers, so that every word reads as a positive integer. The search's early and late
+  // sums trade places, because a later epoch sample is an earlier chip at the snapshot.
+  assign operand_early = {1'b0, request.result.late_power[31:1]};
+  assign operand_late = {1'b0, request.result.early_power[31:1]};
   assign operand_peak = {1'b0, request.result.peak_power[31:1]};
   assign operand_below = {1'b0, request.result.below_power[31:1]};
   assign operand_above = {1'b0, request.result.above_power[31:1]};
   assign operand_carrier = request.result.carrier_freq;
   assign operand_elapsed = 32'(span);
-  assign operand_half = span[0] ? ConstHalf : FloatZero;
+  assign operand_half = span[0] ? LeadOdd : LeadEven;
   assign operand_left = 32'(chips_left);
 
   assign requests.ready = state == HandoffIdle && !rst;
@@ -295,11 +302,13 @@ module chp_loop_handoff
     end
   end
 
-  // Whole chips from the start to the next epoch, 1 to 10,230, then the chips to the epoch before
-  // the wrap in units of 2^-24 chip and the side of one period that they fall on. Each step is
-  // registered on every cycle, so its value is ready before the program or Combine reads it.
+  // Chip at the snapshot from the epoch sample (1 to 10,230), whole chips from the start to the
+  // next epoch (1 to 10,230), then the chips to the epoch before the wrap in units of 2^-24 chip and the side
+  // of one period that they fall on. Each step is registered on every cycle, so its value is ready
+  // before the program or Combine reads it.
   always_ff @(posedge clk) begin
-    chip_start <= ChipWidth'(ripple_sum(TimeWidth'(request.result.lag), TimeWidth'(remainder >> 1), 1'b0));
+    lag_chip <= ChipWidth'(ripple_sum(TimeWidth'(CodeLength), ~TimeWidth'(request.result.lag), 1'b1));
+    chip_start <= ChipWidth'(ripple_sum(TimeWidth'(lag_chip), TimeWidth'(remainder >> 1), 1'b0));
     chips_left <= ChipWidth'(ripple_sum(
         at_least(TimeWidth'(chip_start), TimeWidth'(CodeLength)) ? TimeWidth'(2 * CodeLength)
                                                                   : TimeWidth'(CodeLength),
