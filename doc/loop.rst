@@ -682,10 +682,13 @@ register file forwards it to this engine within a few cycles. When the last inte
 generation ends at that boundary, its packet needs the dump that ends there, and the integration
 unit offers it about 60 cycles after that dump. The switch is therefore in when the job of that
 packet is taken. A switch that arrives after the take is not seen by the job, which then assumes
-that the length stays and that no wait follows. The loop checker asserts the order: a switch to
-the generation after that of a job which did not see it must not arrive within 40,000 cycles of
-that job's take, which is less than half the 81,840 cycles between two boundaries of a channel. The engine's own testbench offers switches and packets in any order and builds without
-this assertion.
+that the length stays and that no wait follows. A checker bound to the core asserts the order by
+epoch, so it holds at every code length. It notes, from the correlator's dumps, the epoch of the
+first dump of each new generation within a task. A packet whose job is taken before the engine has
+a switch past the packet's generation must not have its last dump just before that first dump of
+the next generation (packet ``epoch`` + 1). A boundary whose first dump is lost to an overrun is not
+checked. The engine's own testbench has no correlator, so it offers switches and packets in any
+order and has no such check.
 
 When the switch lands inside an interval of the old generation, the integration unit discards that
 interval, and the last packet of the old generation ended before the switch. Its job cannot know of

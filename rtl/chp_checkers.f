@@ -12,6 +12,7 @@ rtl/timebase/chp_timebase_checker.sv
 rtl/idu/chp_idu_checker.sv
 rtl/fe/chp_fe_checker.sv
 rtl/loop/chp_loop_checker.sv
+rtl/loop/chp_loop_switch_checker.sv
 rtl/loop/chp_loop_queue_checker.sv
 rtl/seq/chp_seq_checker.sv
 rtl/corr/chp_corr_checker.sv

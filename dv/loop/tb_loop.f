@@ -1,4 +1,3 @@
-+define+CHP_LOOP_ANY_SWITCH_ORDER
 rtl/pkg/chp_pkg.sv
 rtl/pkg/chp_regs_pkg.sv
 rtl/if/chp_stream_if.sv

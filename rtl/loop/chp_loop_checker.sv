@@ -2,9 +2,7 @@
 
 module chp_loop_checker
   import chp_pkg::*;
-#(
-    parameter int unsigned NumChannels = MaxChannels
-) (
+(
     input logic        clk,
     input logic        rst,
     input logic        packet_valid,
@@ -23,13 +21,6 @@ module chp_loop_checker
     input logic        job_valid,
     input logic        job_ready,
     input logic        job_seed,
-    input channel_t    job_channel,
-    input generation_t job_generation,
-    input logic        job_next_read,
-    input logic        switch_valid,
-    input channel_t    switch_channel,
-    input generation_t switch_generation,
-    input logic        switch_started,
     input logic        job_finish,
     input logic        busy,
     input logic        long_job,
@@ -50,18 +41,8 @@ module chp_loop_checker
   localparam int unsigned KalmanLimitCycles = 1200;
   localparam int unsigned CounterWidth = 11;
 
-  // A switch at the boundary that ends a packet's interval is forwarded within a few cycles, and
-  // the integration unit offers that packet at least about 60 cycles after the boundary. The next
-  // boundary is 81,840 cycles later, and a job waits far less than the rest of that time, so a
-  // switch this soon after a take belongs to the boundary of the packet taken.
-  localparam int unsigned SwitchOrderCycles = 40_000;
-
   logic [CounterWidth-1:0] job_cycles;
   logic job_counting;
-  logic [31:0] cycle_count;
-  logic [NumChannels-1:0] take_unswitched;
-  logic [31:0] take_cycle[NumChannels];
-  generation_t take_generation[NumChannels];
 
   // Count cycles from the start of a packet job to its rate write
   always_ff @(posedge clk) begin
@@ -75,21 +56,6 @@ module chp_loop_checker
       job_counting <= 1'b0;
     end else if (job_counting && job_cycles != '1) begin
       job_cycles <= job_cycles + 1'b1;
-    end
-  end
-
-  // Note the last packet job of each channel that was taken before a switch past its generation
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      cycle_count <= '0;
-      take_unswitched <= '0;
-    end else begin
-      cycle_count <= cycle_count + 1'b1;
-      if (job_valid && job_ready && !job_seed && int'(job_channel) < NumChannels) begin
-        take_unswitched[job_channel] <= !job_next_read;
-        take_cycle[job_channel] <= cycle_count;
-        take_generation[job_channel] <= job_generation;
-      end
     end
   end
 
@@ -148,22 +114,6 @@ module chp_loop_checker
   assert property (@(posedge clk) disable iff (rst) abort_valid |=> abort_ack_valid)
   else $error("%m: abort not acknowledged on the next cycle");
 
-  // Check that a commit's switch reaches the engine before the job of the packet that ends at its
-  // boundary, which the next-length rule relies on. The loop engine's own testbench offers switches
-  // and packets in any order, and leaves this check out.
-`ifndef CHP_LOOP_ANY_SWITCH_ORDER
-  a_switch_before_take :
-  assert property (@(posedge clk) disable iff (rst)
-    switch_valid && !switch_started && int'(switch_channel) < NumChannels && take_unswitched[switch_channel]
-      && switch_generation == take_generation[switch_channel] + 1'b1
-      |-> cycle_count - take_cycle[switch_channel] >= SwitchOrderCycles)
-  else
-    $error(
-        "%m: switch of channel %0d arrived after the job of its last packet was taken",
-        switch_channel
-    );
-`endif
-
   // Check the job budgets, a Kalman step or a switch against the longer one
   a_job_within_budget :
   assert property (@(posedge clk) disable iff (rst)
@@ -177,9 +127,7 @@ module chp_loop_checker
 
 endmodule
 
-bind chp_loop chp_loop_checker #(
-    .NumChannels(NumChannels)
-) loop_checker (
+bind chp_loop chp_loop_checker loop_checker (
     .clk(clk),
     .rst(rst),
     .packet_valid(packets.valid),
@@ -198,13 +146,6 @@ bind chp_loop chp_loop_checker #(
     .job_valid(job_valid),
     .job_ready(job_ready),
     .job_seed(job.seed),
-    .job_channel(job.packet.channel),
-    .job_generation(job.packet.generation),
-    .job_next_read(sequencer.next_read_now),
-    .switch_valid(ctrl.switch_valid),
-    .switch_channel(ctrl.switch_event.channel),
-    .switch_generation(ctrl.switch_event.generation),
-    .switch_started(ctrl.switch_event.started),
     .job_finish(finish_valid),
     .busy(busy),
     .long_job(long_job),
