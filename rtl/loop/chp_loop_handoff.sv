@@ -303,9 +303,9 @@ module chp_loop_handoff
   end
 
   // Chip at the snapshot from the epoch sample (1 to 10,230), whole chips from the start to the
-  // next epoch (1 to 10,230), then the chips to the epoch before the wrap in units of 2^-24 chip and the side
-  // of one period that they fall on. Each step is registered on every cycle, so its value is ready
-  // before the program or Combine reads it.
+  // next epoch (1 to 10,230), then the chips to the epoch before the wrap in units of 2^-24 chip
+  // and the side of one period that they fall on. Each step is registered on every cycle, so its
+  // value is ready before the program or Combine reads it.
   always_ff @(posedge clk) begin
     lag_chip <= ChipWidth'(ripple_sum(TimeWidth'(CodeLength), ~TimeWidth'(request.result.lag), 1'b1));
     chip_start <= ChipWidth'(ripple_sum(TimeWidth'(lag_chip), TimeWidth'(remainder >> 1), 1'b0));
