@@ -155,6 +155,8 @@ class chp_env;
   chp_sample_alignment alignment;
   int trace_channel;
   int resets;
+  // Publish the bit-stream and acquisition record sources as well
+  bit all_record_sources;
 
   function new(virtual chp_tb_antenna_if antenna0, virtual chp_tb_antenna_if antenna1,
                virtual chp_tb_axil_if lite, virtual chp_tb_axi_if master,

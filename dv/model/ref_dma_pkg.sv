@@ -132,6 +132,9 @@ package ref_dma_pkg;
     bit aborting[MaxChannels];
     int accepted_aborts[NumSources][$];
     int abort_drops;
+    // With this set, a channel's mark ends once every unit has acknowledged its abort, so that the
+    // records of a paired slave, which reports no switch of its own, are kept after its abort
+    bit marks_end_with_abort;
     int presented[NumSources];
     int written[NumSources];
     ref_dma_burst in_flight[$];
@@ -213,6 +216,10 @@ package ref_dma_pkg;
     // A switch that starts a task clears the channel's abort mark
     function void started(int channel);
       aborting[channel] = 0;
+    endfunction
+
+    function void abort_finished(int channel);
+      if (marks_end_with_abort) aborting[channel] = 0;
     endfunction
 
     // Abort count of the record's channel at arrival, or -1 when it arrived during an abort

@@ -55,6 +55,12 @@ always @(posedge clk) begin
     end
     if (dut.core.dump_records.valid) env.publish_record(2, dut.core.dump_records.record);
     if (dut.core.loop_records.valid) env.publish_record(3, dut.core.loop_records.record);
+    if (env.all_record_sources && dut.core.bit_stream_records.valid) begin
+      env.publish_record(4, dut.core.bit_stream_records.record);
+    end
+    if (env.all_record_sources && dut.core.acquisition_records.valid) begin
+      env.publish_record(5, dut.core.acquisition_records.record);
+    end
     if (dut.core.seq_event_records.valid && dut.core.seq_event_records.ready) begin
       env.publish_record(6, dut.core.seq_event_records.record);
     end
@@ -62,6 +68,8 @@ always @(posedge clk) begin
     if (dut.core.timebase_event_records.dropped) env.publish_record_dropped(1);
     if (dut.core.dump_records.dropped) env.publish_record_dropped(2);
     if (dut.core.loop_records.dropped) env.publish_record_dropped(3);
+    if (env.all_record_sources && dut.core.bit_stream_records.dropped) env.publish_record_dropped(4);
+    if (env.all_record_sources && dut.core.acquisition_records.dropped) env.publish_record_dropped(5);
     if (dut.core.seq_event_records.dropped) env.publish_record_dropped(6);
     env.publish_end_of_cycle();
   end
@@ -182,6 +190,11 @@ task automatic run_test(string test_name);
   if (!found) begin
     fork
       chp_abort_tests::run(env, test_name, found);
+    join
+  end
+  if (!found) begin
+    fork
+      chp_record_tests::run(env, test_name, found);
     join
   end
 `endif

@@ -24,6 +24,7 @@ dv/retune/chp_retune_tests.sv
 dv/heading/chp_heading_tests.sv
 dv/frontend/chp_frontend_tests.sv
 dv/top/chp_abort_tests.sv
+dv/top/chp_record_tests.sv
 +define+CHP_SYSTEM_TESTS
 +incdir+dv/top
 dv/top/tb_top_dual.sv

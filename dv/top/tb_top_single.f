@@ -15,6 +15,7 @@ dv/model/ref_track_idu_pkg.sv
 dv/model/ref_track_loop_pkg.sv
 dv/model/ref_track_nco_pkg.sv
 dv/model/ref_dma_pkg.sv
+dv/model/ref_viterbi_pkg.sv
 dv/model/ref_fe_pkg.sv
 +incdir+dv/toptrack
 dv/toptrack/chp_track_tests.sv
@@ -24,6 +25,9 @@ dv/retune/chp_retune_tests.sv
 dv/heading/chp_heading_tests.sv
 dv/frontend/chp_frontend_tests.sv
 dv/top/chp_abort_tests.sv
+dv/fectop/chp_fec_tests.sv
++define+CHP_FEC_TESTS
+dv/top/chp_record_tests.sv
 +define+CHP_SYSTEM_TESTS
 +incdir+dv/top
 dv/top/tb_top_single.sv

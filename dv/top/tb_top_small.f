@@ -40,6 +40,7 @@ dv/blanking/chp_blanking_tests.sv
 +define+CHP_BLANKING_TESTS
 dv/fectop/chp_fec_tests.sv
 +define+CHP_FEC_TESTS
+dv/top/chp_record_tests.sv
 +incdir+dv/cascade
 dv/cascade/tb_cascade.sv
 +define+CHP_CASCADE_TESTS

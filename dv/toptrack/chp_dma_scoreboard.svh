@@ -58,6 +58,10 @@ class chp_dma_scoreboard extends chp_subscriber;
     if (item.started) model.started(int'(item.channel));
   endfunction
 
+  virtual function void abort_finished(channel_t channel);
+    model.abort_finished(int'(channel));
+  endfunction
+
   function void record_dropped(int source);
     staged_dropped[source] = 1;
   endfunction

@@ -388,13 +388,16 @@ class chp_track_scoreboard extends chp_subscriber;
     end
   endfunction
 
-  // Latched states: one per channel after every measurement epoch
+  // Latched states: one per channel after every measurement epoch. A paired slave's latch is its
+  // master's apart from the channel and the slave bit.
   virtual function void latch(latch_t item);
     int channel = int'(item.channel);
-    ref_track_nco_channel state = nco.channels[channel];
+    int owner = item.slave ? channel - 1 : channel;
+    ref_track_nco_channel state = nco.channels[owner];
     latch_t expected;
-    while (state.running && state.period_start + state.period_samples() - 1 < latch_index) predict_dump(channel);
-    expected = nco.latch(channel, latch_index);
+    while (state.running && state.period_start + state.period_samples() - 1 < latch_index) predict_dump(owner);
+    expected = nco.latch(owner, latch_index);
+    expected.channel = item.channel;
     latch_count++;
     if (!item.active && !expected.active) begin
       checked_latches++;
