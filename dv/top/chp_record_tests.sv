@@ -349,6 +349,7 @@ package chp_record_tests;
     int short_epoch;
     int fec_checked = 0;
     int handoffs = 12;
+    int handoff_wait = 300;
     int marks = 16;
     int mark_spacing = 32;
     // Land the acquisition records and the time marks among the bit-stream records, which leave
@@ -374,6 +375,7 @@ package chp_record_tests;
 
     void'($value$plusargs("memory_ready_percent=%d", ready_percent));
     void'($value$plusargs("burst_handoffs=%d", handoffs));
+    void'($value$plusargs("handoff_wait=%d", handoff_wait));
     void'($value$plusargs("symbol_channels=%d", symbol_channels));
     void'($value$plusargs("mark_spacing=%d", mark_spacing));
     void'($value$plusargs("acq_delay=%d", acq_delay));
@@ -466,14 +468,23 @@ package chp_record_tests;
       begin
         env.host.max_valid_delay = 0;
         env.host.ready_percent = 100;
-        for (int c = 0; c < handoffs; c++)
+        for (int c = 0; c < handoffs; c++) begin
+          int seen = log.items[6].size();
           env.host.write_ok(WindowSeq + 16'(SeqCommand), (32'(SeqOpHandoff) << SeqCommandOpLsb) | 32'(c));
+          for (int waited = 0; waited < handoff_wait && log.items[6].size() == seen; waited++) env.cycles(1);
+        end
         env.host.max_valid_delay = 3;
         env.host.ready_percent = 60;
       end
     join
     env.cycles(window);
     env.host.write_ok(WindowTimebase + 16'(TbControl), TbControlReset);
+    env.host.read_ok(WindowSeq + 16'(SeqStatus), value);
+    bench.info($sformatf("SeqStatus %h after %0d handoff commands", value, handoffs));
+    foreach (log.items[6][n])
+      bench.info($sformatf("stage change of channel %0d, cause %0d, at cycle %0d of the burst",
+                           log.items[6][n].header.channel, log.items[6][n].payload[0][20:16],
+                           log.cycles[6][n] - log.first_tick_cycle));
 
     // Records offered around the burst, by source
     for (int source = 0; source < NumSources; source++) begin
