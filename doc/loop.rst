@@ -1077,12 +1077,19 @@ must therefore dwell several time constants.
 Jobs
 ----
 
-The engine keeps one job per channel. A packet is stored in its channel's entry and the channel is
-queued in arrival order. A packet that finds its channel's entry still waiting replaces the older
-packet, which is counted in ``LoopSuperseded`` and never runs, so the loop state advances once for
-the two intervals. A packet that finds a seed waiting for its channel is dropped and counted the
-same way, because the seed must run first. Within the load budget neither happens, because a
-channel's next packet comes at least 1 ms later.
+The engine keeps one job per channel. A packet is stored in its channel's entry, and the channel
+takes a place at the end of the order queue when it holds none. A packet that finds its channel's
+entry still waiting replaces the older packet, which is counted in ``LoopSuperseded`` and never
+runs, so the loop state advances once for the two intervals. A packet that finds a seed waiting for
+its channel is dropped and counted the same way, because the seed must run first. Within the load
+budget neither happens, because a channel's next packet comes at least 1 ms later.
+
+A channel keeps its place until the place reaches the head of the queue, even when an abort drops
+its waiting job. A job stored while the channel holds a place runs at that place, so the seed of a
+restart or a packet that replaces another can run ahead of jobs that arrived before it. A place
+whose channel has no job when it reaches the head is passed over in one cycle. The order queue
+therefore holds at most one place per channel, ``NumChannels`` places in all, and has room for
+exactly that many, so a seed, which cannot wait, always finds room. The queue checker asserts both.
 
 Jobs run one at a time in queue order. A job reads ``PageCorrCtrl``, ``PageSeqStage`` and
 ``PageLoopCtrl`` of the slot selected by the packet's generation (slot = ``generation[0]``), one word
@@ -1363,6 +1370,10 @@ with each switch before the last packet of the old length and a wait of 10 ms be
 interval. It checks every job against the reference functions, and the carrier word of the last job
 before each change against ``w' + G1 * ep * len / (lenn + W)`` in real arithmetic within 2 LSB. It
 also checks that the spread moves each of these words by more than 100 LSB.
+``loop_queue_aborts`` queues a switch into the Kalman filter on 16 channels, then aborts and restarts
+24 other channels 160 times without a pause and restarts 8 idle ones, while most of the Kalman jobs
+still wait. It checks that every job taken belongs to its channel's live task, that every last start
+completes its commit, and that a packet of every channel afterwards matches the reference functions.
 The tests run in ``make test``, and ``python3 scripts/run_tests.py loop_jitter loop_load``
 runs the two that measure these figures alone. The targets are the specification's.
 

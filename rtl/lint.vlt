@@ -47,7 +47,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/idu/chp_idu.sv" -match "*'j_q'*"
 // The correlator keeps the CodeLength parameter name that the core passes, over the package constant
 lint_off -rule VARHIDDEN -file "*rtl/corr/chp_corr.sv" -match "*CodeLength*"
 lint_off -rule VARHIDDEN -file "*rtl/top/chp_core.sv" -match "*CodeLength*"
-// The loop queue's order FIFO never fills (its depth covers every channel twice), so its count is not read
+// The loop queue holds at most one place per channel in its order FIFO, which has a place for every channel, so only the queue checker reads the count
 lint_off -rule UNUSEDSIGNAL -file "*rtl/loop/chp_loop_queue.sv" -match "*order_count*"
 // The register file's AXI queues leave their fill counts open
 lint_off -rule PINCONNECTEMPTY -file "*rtl/regs/chp_regs_axi.sv" -match "*'count'*"

@@ -164,6 +164,12 @@ module tb_loop;
   int window_earliest = 1000;
   int window_latest = -1000;
 
+  // Task of each channel's last start, and whether an abort has closed the channel since
+  bit take_check = 0;
+  bit channel_open[NumChannels];
+  task_num_t open_task[NumChannels];
+  int unsigned takes_checked = 0;
+
   // Keep the tasks and functions in a class, because Verilator inlines a module task into every
   // caller, which turned the whole testbench into one coroutine that took most of the build
   typedef class loop_bench;
@@ -295,6 +301,29 @@ module tb_loop;
       request = packet_requests.pop_front();
       bench.predict_and_send(request.packet, request.stale, request.optional, request.gap);
       packets_completed++;
+    end
+  end
+
+  // Check that every job taken belongs to its channel's live task, then follow the starts and aborts
+  always @(posedge clk) begin
+    if (rst) begin
+      foreach (channel_open[c]) channel_open[c] = 0;
+    end else begin
+      if (take_check && dut.queue.job_valid && dut.sequencer.job_ready) begin
+        takes_checked++;
+        if (!channel_open[dut.queue.job.packet.channel]
+            || open_task[dut.queue.job.packet.channel] != dut.queue.job.packet.task_num) begin
+          bench.fail($sformatf("%s job of channel %0d task %0d taken, live task %0d%s",
+                               dut.queue.job.seed ? "seed" : "packet", dut.queue.job.packet.channel,
+                               dut.queue.job.packet.task_num, open_task[dut.queue.job.packet.channel],
+                               channel_open[dut.queue.job.packet.channel] ? "" : " (aborted)"));
+        end
+      end
+      if (ctrl.abort_valid) channel_open[ctrl.abort_channel] = 0;
+      if (ctrl.switch_valid && ctrl.switch_event.started) begin
+        channel_open[ctrl.switch_event.channel] = 1;
+        open_task[ctrl.switch_event.channel] = ctrl.switch_event.task_num;
+      end
     end
   end
 
@@ -1099,6 +1128,7 @@ module tb_loop;
   `include "tb_loop_window.svh"
   `include "tb_loop_kalman_length.svh"
   `include "tb_loop_pll_length.svh"
+  `include "tb_loop_queue.svh"
 
   endclass
 
@@ -1123,6 +1153,7 @@ module tb_loop;
           "window": bench.run_window();
           "kalman_length": bench.run_kalman_length();
           "pll_length": bench.run_pll_length();
+          "queue_aborts": bench.run_queue_aborts();
           default: bench.fail({"unknown mode ", mode});
         endcase
       end

@@ -31,13 +31,14 @@ module chp_loop_queue
     output logic [6:0] waiting
 );
 
-  localparam int unsigned OrderDepth = 2 * NumChannels;
+  localparam int unsigned OrderDepth = NumChannels;
   localparam int unsigned StoreWidth = $bits(job_t);
   localparam int unsigned StoreAddressWidth = $clog2(NumChannels);
 
   logic [NumChannels-1:0] queued;
   logic [NumChannels-1:0] queued_seed;
   logic [NumChannels-1:0] aborted;
+  logic [NumChannels-1:0] placed;
 
   logic order_push_valid;
   logic order_push_ready;
@@ -67,7 +68,7 @@ module chp_loop_queue
   assign pop = !rst && order_pop_valid && !out_valid && !seed_valid;
   assign pop_live = pop && queued[order_pop_data] && !(abort_valid && abort_channel == order_pop_data);
   assign order_pop_ready = pop;
-  assign packet_ready = !rst && !seed_valid && !pop && order_push_ready;
+  assign packet_ready = !rst && !seed_valid && !pop;
   assign accept = packet_valid && packet_ready;
 
   // Drop every packet of an aborted channel until its next start. The integration unit may still
@@ -95,7 +96,11 @@ module chp_loop_queue
   end
 
   assign store_write = !rst && (seed_valid || (packet_kept && !packet_dead));
-  assign order_push_valid = store_write && !queued[write_channel];
+
+  // Give a channel a place in the order only while it holds none. A channel keeps its place
+  // until the place is popped, so the job stored after an abort or a replaced packet runs at the
+  // older place, and the order never holds more places than channels.
+  assign order_push_valid = store_write && !placed[write_channel];
   assign order_push_data = write_channel;
 
   // Keep the number of queued channels by the changes of each cycle instead of counting the flags.
@@ -111,6 +116,7 @@ module chp_loop_queue
     if (rst) begin
       queued <= '0;
       queued_seed <= '0;
+      placed <= '0;
       out_valid <= 1'b0;
       superseded <= 1'b0;
       stale_dropped <= 1'b0;
@@ -126,6 +132,10 @@ module chp_loop_queue
       if (pop) begin
         queued[order_pop_data] <= 1'b0;
         queued_seed[order_pop_data] <= 1'b0;
+        placed[order_pop_data] <= 1'b0;
+      end
+      if (order_push_valid && order_push_ready) begin
+        placed[order_push_data] <= 1'b1;
       end
       if (store_write) begin
         queued[write_channel] <= 1'b1;
