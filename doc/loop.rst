@@ -246,8 +246,10 @@ with the NH phase of word 57 give the length of the next interval and the wait b
 and all other fields of ``PageLoopCtrl`` still apply. Every slot reads as the page reset values
 (spacing 8, no override) until it is written or copied into.
 
-Loop types 4 to 7 are unsupported. A job of an unsupported type writes nothing and sets
-``LoopError.Unsupported``.
+Loop types 4 to 7 are unsupported. A packet job of an unsupported type writes nothing and sets
+``LoopError.Unsupported``. The seed does not depend on the loop type, so a start runs it whatever
+loop type ``PageLoopCtrl`` or the stage override names, and a later commit to a supported type runs
+on the seeded state.
 
 Gain sets
 ~~~~~~~~~
@@ -1374,6 +1376,9 @@ also checks that the spread moves each of these words by more than 100 LSB.
 24 other channels 160 times without a pause and restarts 8 idle ones, while most of the Kalman jobs
 still wait. It checks that every job taken belongs to its channel's live task, that every last start
 completes its commit, and that a packet of every channel afterwards matches the reference functions.
+``loop_seed_types`` starts 16 channels on a loop type of 4 to 7, named by ``PageLoopCtrl`` or by the
+stage override, half of them after an earlier task, and then commits each supported type in turn.
+It checks every job against the reference functions, whose state after a start is the seed's.
 The tests run in ``make test``, and ``python3 scripts/run_tests.py loop_jitter loop_load``
 runs the two that measure these figures alone. The targets are the specification's.
 

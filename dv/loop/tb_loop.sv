@@ -1129,6 +1129,7 @@ module tb_loop;
   `include "tb_loop_kalman_length.svh"
   `include "tb_loop_pll_length.svh"
   `include "tb_loop_queue.svh"
+  `include "tb_loop_starts.svh"
 
   endclass
 
@@ -1154,6 +1155,7 @@ module tb_loop;
           "kalman_length": bench.run_kalman_length();
           "pll_length": bench.run_pll_length();
           "queue_aborts": bench.run_queue_aborts();
+          "seed_types": bench.run_seed_types();
           default: bench.fail({"unknown mode ", mode});
         endcase
       end

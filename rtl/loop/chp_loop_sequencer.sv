@@ -317,7 +317,8 @@ module chp_loop_sequencer
       decode_supported = 1'b1;
       decode_program   = ProgramHandoff;
     end else if (current.seed) begin
-      decode_program = ProgramSeed;
+      decode_supported = 1'b1;
+      decode_program   = ProgramSeed;
     end else if (decode_kalman && !kalman_active[current.packet.channel]) begin
       decode_program = ProgramKalmanEnter;
     end else if (!decode_kalman && kalman_active[current.packet.channel]) begin
