@@ -1148,6 +1148,12 @@ packet) of the switched channel with the new generation. It reports at once when
 been started since reset or its last abort, or when the channel is an odd channel with ``PAIR`` set in
 the new slot (a paired slave gets no packets).
 
+It also reports at once for a switch with ``started`` = 0 whose task number differs from that of the
+channel's last switch. Such a switch comes from a retask whose start sample had already passed when
+the old task stopped, and the channel is idle after it, so no job of the new generation follows. The
+channel then counts as not started until its next start. A job of the old task that is still queued
+or running finishes as usual.
+
 An abort drops the channel's waiting job, cancels a pending done report, clears the channel's owner
 and is acknowledged on the next cycle. A job of the channel that is already running, or that ends
 in the cycle of the abort, finishes without a rate write, a loop record or a fault event. Its
@@ -1379,6 +1385,10 @@ completes its commit, and that a packet of every channel afterwards matches the 
 ``loop_seed_types`` starts 16 channels on a loop type of 4 to 7, named by ``PageLoopCtrl`` or by the
 stage override, half of them after an earlier task, and then commits each supported type in turn.
 It checks every job against the reference functions, whose state after a start is the seed's.
+``loop_stopped_retask`` stops 8 running channels with a switch that has ``started`` = 0 and the
+next task number, half of them during a job of the old task. It checks that the done report comes
+within 8 cycles, that an ordinary commit before it still waits for a job of its generation, and that
+the next start and its jobs run and match the reference functions.
 The tests run in ``make test``, and ``python3 scripts/run_tests.py loop_jitter loop_load``
 runs the two that measure these figures alone. The targets are the specification's.
 

@@ -547,8 +547,9 @@ module tb_loop;
     return -1;
   endfunction
 
-  task automatic switch_channel(channel_t channel, generation_t generation, task_num_t task_num, bit started);
-    wait_channel(channel);
+  task automatic switch_channel(channel_t channel, generation_t generation, task_num_t task_num, bit started,
+                                bit wait_first = 1);
+    if (wait_first) wait_channel(channel);
     done_needed[channel]++;
     if (trace) $display("trace %0d: switch channel %0d generation %0d task %0d started %0b", cycle, channel,
                         generation, task_num, started);
@@ -1156,6 +1157,7 @@ module tb_loop;
           "pll_length": bench.run_pll_length();
           "queue_aborts": bench.run_queue_aborts();
           "seed_types": bench.run_seed_types();
+          "stopped_retask": bench.run_stopped_retask();
           default: bench.fail({"unknown mode ", mode});
         endcase
       end

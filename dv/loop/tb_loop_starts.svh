@@ -100,3 +100,79 @@ task automatic run_seed_types();
   $display("tb_loop: %0d jobs of unsupported types, %0d jobs, %0d rate writes, %0d records", unsupported_jobs,
            expect_jobs, rate_writes, records_seen);
 endtask
+
+// Wait a few cycles for a channel's done reports and say whether all came
+task automatic done_within(channel_t channel, int unsigned cycles, output bit complete);
+  repeat (cycles) begin
+    @(negedge clk);
+    if (done_reports[channel] >= done_needed[channel]) break;
+  end
+  complete = done_reports[channel] >= done_needed[channel];
+endtask
+
+// Stop running channels with a retask whose start sample has passed, then start them again
+task automatic run_stopped_retask();
+  localparam int unsigned RetaskChannels = 8;
+  localparam int unsigned DoneCycles = 8;
+  localparam int unsigned QuietCycles = 200;
+  word_t gains[11];
+  string how;
+  channel_t channel;
+  bit complete;
+  logic [31:0] value;
+  bit error;
+  random_stage_writes = 0;
+  for (int c = 0; c < NumChannels; c++) begin
+    channels[c].generation = 8'($urandom());
+    channels[c].task_num = 8'($urandom());
+    channels[c].epoch = $urandom();
+  end
+  hardware_reset(5);
+
+  for (int k = 0; k < RetaskChannels; k++) begin
+    channel = channel_t'(5 * k + 1);
+    typical_gains(gains);
+    random_kalman_words();
+    start_task(channel, k % 4, gains, 1, $signed($urandom_range(0, 8000)) - 4000);
+    repeat (2) send_predicted(random_packet(channel, 1), 0, 0, 0);
+
+    // An ordinary commit still waits for a job of its generation
+    typical_gains(gains);
+    commit_loop(channel, $urandom_range(0, 3), gains, 1);
+    done_within(channel, QuietCycles, complete);
+    if (complete) fail($sformatf("channel %0d reported a commit done before a job of its generation", channel));
+    send_predicted(random_packet(channel, 1), 0, 0, 0);
+    wait_channel(channel);
+
+    // The stop reports the switch with the next task number and started clear, and the commit
+    // completes at once. Half of the channels still have a job of the old task in progress.
+    if (k % 2 == 1) send_predicted(random_packet(channel, 1), 0, 0, 0);
+    channels[channel].generation++;
+    channels[channel].task_num++;
+    switch_channel(channel, channels[channel].generation, channels[channel].task_num, 0, 0);
+    done_within(channel, DoneCycles, complete);
+    if (!complete) fail($sformatf("channel %0d: no done report within %0d cycles of a stopped retask", channel,
+                                  DoneCycles));
+    channels[channel].started = 0;
+    wait_idle();
+
+    // The next start must run, and so must the new task's jobs
+    typical_gains(gains);
+    random_kalman_words();
+    start_task(channel, $urandom_range(0, 3), gains, 1, $signed($urandom_range(0, 8000)) - 4000);
+    repeat (3) send_predicted(random_packet(channel, 1), 0, 0, 0);
+    wait_idle();
+    if (k % 2 == 1) how = "during a job of the old task";
+    else how = "while idle";
+    $display("tb_loop: channel %0d stopped by a retask %s, started again and tracked", channel, how);
+  end
+
+  foreach (expected_rates[i]) begin
+    if (!expected_rates[i].optional) fail($sformatf("rate write of channel %0d never came", expected_rates[i].channel));
+  end
+  csr_access(0, LoopJobs, '0, value, error);
+  if (value != expect_jobs) fail($sformatf("LoopJobs %0d, expected %0d", value, expect_jobs));
+  csr_access(0, LoopStale, '0, value, error);
+  if (value != expect_stale) fail($sformatf("LoopStale %0d, expected %0d", value, expect_stale));
+  $display("tb_loop: %0d jobs, %0d rate writes, %0d records", expect_jobs, rate_writes, records_seen);
+endtask

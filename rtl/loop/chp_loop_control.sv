@@ -29,6 +29,7 @@ module chp_loop_control
   localparam int unsigned TreeWidth = 1 << IndexWidth;
 
   logic [NumChannels-1:0] active;
+  logic [NumChannels-1:0] task_low;
   logic [NumChannels-1:0] done_pending;
   logic [GenerationWidth-1:1] done_generation[NumChannels];
   logic [NumChannels-1:0] done_request;
@@ -40,9 +41,20 @@ module chp_loop_control
 
   channel_t switch_channel;
   logic switch_slave;
+  logic switch_stopped;
+  logic switch_waits;
 
   assign switch_channel = ctrl.switch_event.channel;
   assign switch_slave = switch_channel[0] && pair[switch_channel][ctrl.switch_event.generation[0]];
+
+  // Tell a retask that stopped a running channel from a commit by the task number, which only such
+  // a stop moves without a start. The number moves by one there, so its low bit is enough.
+  assign switch_stopped = active[switch_channel] && !ctrl.switch_event.started
+                          && ctrl.switch_event.task_num[0] != task_low[switch_channel];
+
+  // Wait for a job of the new generation only on a channel that will run one
+  assign switch_waits = ctrl.switch_event.started
+                        || (active[switch_channel] && !switch_slave && !switch_stopped);
 
   // Start a seed job for every switch that started a task
   assign seed_valid = ctrl.switch_valid && ctrl.switch_event.started;
@@ -53,8 +65,7 @@ module chp_loop_control
   // Report at once for channels without loop work
   always_comb begin
     done_immediate = '0;
-    if (ctrl.switch_valid && !ctrl.switch_event.started
-        && (!active[switch_channel] || switch_slave)) begin
+    if (ctrl.switch_valid && !switch_waits) begin
       done_immediate[switch_channel] = 1'b1;
     end
   end
@@ -102,9 +113,11 @@ module chp_loop_control
     end else begin
       done_request <= (done_request & ~done_sent) | done_immediate | done_matched;
       done_pending <= done_pending & ~done_matched;
-      if (ctrl.switch_valid && (ctrl.switch_event.started
-                                || (active[switch_channel] && !switch_slave))) begin
+      if (ctrl.switch_valid && switch_waits) begin
         done_pending[switch_channel] <= 1'b1;
+      end
+      if (ctrl.switch_valid && switch_stopped) begin
+        active[switch_channel] <= 1'b0;
       end
       if (seed_valid) begin
         active[switch_channel] <= 1'b1;
@@ -125,6 +138,7 @@ module chp_loop_control
   always_ff @(posedge clk) begin
     if (ctrl.switch_valid) begin
       done_generation[switch_channel] <= ctrl.switch_event.generation[GenerationWidth-1:1];
+      task_low[switch_channel] <= ctrl.switch_event.task_num[0];
     end
     ctrl.done_channel <= channel_t'(next_done);
     ctrl.abort_ack_channel <= ctrl.abort_channel;
