@@ -1207,6 +1207,13 @@ loop record offered, and flags. The time stamp is the packet's ``sample_time``.
 For a job that wrote nothing the binary32 words are zero. A record the DMA cannot take is counted in
 ``LoopRecordDrops``.
 
+The engine offers a loop record at least 64 cycles after the previous one, the spacing that the DMA
+document (Record sources) gives for this source. A job with a record to send that would end sooner
+waits before its end, and holds its slot while it waits. A stale job and a job of an unsupported
+type end a few cycles after they are taken and wait the longest, while a job that runs its program,
+to its end or to a fault, waits a few cycles at most. A job without a record never waits, and
+neither does a job of an aborted channel, which sends none.
+
 Registers
 ---------
 
@@ -1309,7 +1316,7 @@ Ports
      - Switch events, done reports, aborts and acknowledgements
    * - ``loop_records``
      - ``chp_record_if.source``
-     - Loop records to the DMA
+     - Loop records to the DMA, at least 64 cycles apart
    * - ``events``
      - ``chp_stream_if.source`` of ``event_t``
      - Fault events to the sequencer. A job waits for ``ready`` before it ends.
@@ -1389,6 +1396,11 @@ It checks every job against the reference functions, whose state after a start i
 next task number, half of them during a job of the old task. It checks that the done report comes
 within 8 cycles, that an ordinary commit before it still waits for a job of its generation, and that
 the next start and its jobs run and match the reference functions.
+``loop_record_spacing`` sends one packet of each of 14 channels with ``LoopRecord`` set back to
+back, 24 times: two channels of each supported type, four of type 5, two whose gains fault the job,
+and a stale packet in one of five. It checks every record against the reference functions, and
+every test checks that no two loop records come less than 64 cycles apart. The same test runs four
+jobs of type 6 without records back to back and checks that they take at most 16 cycles each.
 The tests run in ``make test``, and ``python3 scripts/run_tests.py loop_jitter loop_load``
 runs the two that measure these figures alone. The targets are the specification's.
 
@@ -1425,10 +1437,10 @@ runs the two that measure these figures alone. The targets are the specification
      - 64 cycles
      - 54 cycles (FLL), 60 cycles (any job outside the Kalman filter, 57 without the reads of `Next interval`_)
      - ``loop_load``, ``loop_function``
-   * - 48 packets of 1 ms FLL jobs arriving together just after a handoff has started, last rate
-       write after the first packet
+   * - 48 packets of 1 ms FLL jobs arriving together just after a handoff has started, every
+       channel with ``LoopRecord`` set, last rate write after the first packet
      - 4,092 cycles
-     - 2,946 cycles
+     - 3,176 cycles
      - ``loop_load``
    * - Handoff job from its start to its end
      -
@@ -1531,5 +1543,5 @@ changed fetch has not been through ``make synth`` yet.
 
 The load figure is counted from the cycle the first packet is offered, so the integration unit's own
 latency from the dump to its first packet is not included in it. With packets arriving back to back
-or every 32 cycles, the engine needs about 61 cycles per job, so the last write lands at the same
-time in both cases.
+or every 32 cycles, the engine needs about 61 cycles per job, or 64 when every job sends a loop
+record (see `Loop records`_), so the last write lands at the same time in both cases.

@@ -100,6 +100,11 @@ module tb_loop;
   int unsigned records_seen = 0;
   int unsigned interrupts = 0;
   logic [15:0] next_record_sequence = 0;
+  // Fewest cycles between two loop records, and the cycle of the last one since reset
+  localparam int unsigned RecordSpacingCycles = 64;
+  bit record_since_reset = 0;
+  longint unsigned last_record_cycle = 0;
+  longint unsigned closest_records = '1;
   int unsigned records_dropped_by_tb = 0;
   int unsigned events_seen = 0;
   int unsigned events_expected = 0;
@@ -262,6 +267,15 @@ module tb_loop;
                        next_record_sequence));
       end
       next_record_sequence = loop_records.record.header.sequence_num + 1'b1;
+      if (record_since_reset) begin
+        if (cycle - last_record_cycle < RecordSpacingCycles) begin
+          bench.fail($sformatf("loop record %0d cycles after the previous one, at least %0d expected",
+                               cycle - last_record_cycle, RecordSpacingCycles));
+        end
+        if (cycle - last_record_cycle < closest_records) closest_records = cycle - last_record_cycle;
+      end
+      record_since_reset = 1;
+      last_record_cycle = cycle;
       records_seen++;
       bench.check_record(loop_records.record);
       if ($urandom_range(0, 99) < drop_percent) begin
@@ -620,6 +634,7 @@ module tb_loop;
     globals = GlobalReset;
     foreach (gain_sets[set, k]) gain_sets[set][k] = k == 0 ? 32'd0 : page_reset_value(page_word_t'(40 + k));
     next_record_sequence = 0;
+    record_since_reset = 0;
     events_expected = events_seen;
     foreach (outstanding[c]) begin
       outstanding[c] = 0;
@@ -1131,6 +1146,7 @@ module tb_loop;
   `include "tb_loop_pll_length.svh"
   `include "tb_loop_queue.svh"
   `include "tb_loop_starts.svh"
+  `include "tb_loop_records.svh"
 
   endclass
 
@@ -1158,6 +1174,7 @@ module tb_loop;
           "queue_aborts": bench.run_queue_aborts();
           "seed_types": bench.run_seed_types();
           "stopped_retask": bench.run_stopped_retask();
+          "record_spacing": bench.run_record_spacing();
           default: bench.fail({"unknown mode ", mode});
         endcase
       end

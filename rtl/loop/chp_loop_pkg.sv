@@ -227,9 +227,14 @@ package chp_loop_pkg;
     SeqControl,
     SeqDecode,
     SeqRun,
+    SeqRecordWait,
     SeqFinish,
     SeqEvent
   } job_state_e;
+
+  // Fewest cycles from one loop record to the next, the record DMA's rate for this source
+  localparam int unsigned RecordSpacing = 64;
+  localparam int unsigned RecordGapWidth = $clog2(RecordSpacing);
 
   // Queue entry: a packet, or a seed carrying the switch's channel, generation and task
   localparam int unsigned ArrivalWidth = 16;

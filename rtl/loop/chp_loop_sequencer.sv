@@ -95,6 +95,10 @@ module chp_loop_sequencer
   logic unsupported;
   logic rates_written;
   logic record_enable;
+  logic decode_record;
+  logic record_offer;
+  logic record_early;
+  logic [RecordGapWidth-1:0] record_gap;
   logic [RecordSequenceWidth-1:0] record_sequence;
 
   logic [NumChannels-1:0] owner_valid;
@@ -330,6 +334,23 @@ module chp_loop_sequencer
     loop_ctrl = control_read ? cfg_read_data : '0;
   end
 
+  // Hold a job that has a record to offer at its end until the previous record is RecordSpacing
+  // cycles old, because the DMA may drop a loop record that comes sooner. A job that ends early
+  // waits the longest, and one that runs its whole program waits a few cycles at most.
+  assign decode_record = !current_handoff && !current.seed && loop_ctrl[LoopRecordBit];
+  assign record_offer  = state == SeqFinish && record_enable && !killed_now;
+  assign record_early  = record_gap != '0;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      record_gap <= '0;
+    end else if (record_offer) begin
+      record_gap <= RecordGapWidth'(RecordSpacing - 2);
+    end else if (record_early) begin
+      record_gap <= record_gap - 1'b1;
+    end
+  end
+
   // A job of an aborted channel finishes without a rate write, record or fault event
   assign killed_now = !current_handoff
                       && (killed || (abort_valid && abort_channel == current.packet.channel));
@@ -403,18 +424,23 @@ module chp_loop_sequencer
         SeqControl: state <= SeqDecode;
         SeqDecode: begin
           if (decode_stale || !decode_supported) begin
-            state <= SeqFinish;
+            state <= decode_record && record_early ? SeqRecordWait : SeqFinish;
           end else begin
             state <= SeqRun;
           end
         end
         SeqRun: begin
           if ((issue && instruction.opcode == OpEnd) || skip_commit) begin
+            state <= record_enable && record_early ? SeqRecordWait : SeqFinish;
+          end
+        end
+        SeqRecordWait: begin
+          if (!record_early || killed_now) begin
             state <= SeqFinish;
           end
         end
         SeqFinish: begin
-          if (record_enable && !killed_now) begin
+          if (record_offer) begin
             record_sequence <= record_sequence + 1'b1;
           end
           if (current.seed && !current_handoff && !fault && !killed_now) begin
@@ -454,7 +480,7 @@ module chp_loop_sequencer
       SeqDecode: begin
         stale <= decode_stale;
         unsupported <= !decode_stale && !decode_supported;
-        record_enable <= !current_handoff && !current.seed && loop_ctrl[LoopRecordBit];
+        record_enable <= decode_record;
         dispatch_program <= decode_dispatch;
         job_kalman <= !current_handoff && !current.seed && (decode_kalman || kalman_active[current.packet.channel]);
       end
@@ -501,7 +527,7 @@ module chp_loop_sequencer
     if (rst) begin
       record_valid <= 1'b0;
     end else begin
-      record_valid <= state == SeqFinish && record_enable && !killed_now;
+      record_valid <= record_offer;
     end
   end
 
