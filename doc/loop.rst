@@ -1504,8 +1504,11 @@ runs the two that measure these figures alone. The targets are the specification
    * - Standard cells of ``chp_loop`` with the Kalman program at full size (48 channels), SRAM
        macros excluded
      - 50,000
-     - 55,246 (7,414 flops) with the area cuts of the handoff unit, the control and the queue, and
-       58,271 (7,596 flops) with the spread of the proportional term alone, each over the budget.
+     - 55,641 (7,268 flops) with the order queue's one place per channel, the record spacing and
+       the stop rule, against 55,744 (7,458 flops) for the same flow on the tree before them. 55,246
+       (7,414 flops) in an earlier run with the area cuts of the handoff unit, the control and the
+       queue, and 58,271 (7,596 flops) with the spread of the proportional term alone, each over the
+       budget.
        57,355 cells before both, and 48,185 before the three global gain sets, the next-length rule
        and the wait rule (:doc:`physical`, Loop engine alone)
      - ``make synth_unit UNIT=chp_loop``

@@ -1535,7 +1535,7 @@ cycle. Of the table's cells, 2,898 are buffers that ABC adds for fan-out.
 Loop engine alone
 ~~~~~~~~~~~~~~~~~
 
-``make synth_unit UNIT=chp_loop`` gives 55,246 standard cells, 7,414 flops and 20 macros on this
+``make synth_unit UNIT=chp_loop`` gives 55,641 standard cells, 7,268 flops and 20 macros on this
 tree, against the budget of 50,000. The first run after the three global gain sets and the wait
 rule gave 57,355 cells and 7,551 flops. The table splits both runs by module. Cells are the
 standard cells of the instance and those below it.
@@ -1549,11 +1549,11 @@ standard cells of the instance and those below it.
      - Flops, this tree
    * - ``sequencer`` (``chp_loop_sequencer``)
      - 33,127
-     - 33,085
-     - 3,708
+     - 33,815
+     - 3,758
    * - ``sequencer/datapath`` (``chp_loop_datapath``)
      - 18,957
-     - 18,935
+     - 19,067
      - 1,855
    * - ``registers`` (``chp_loop_csr``)
      - 8,435
@@ -1561,42 +1561,44 @@ standard cells of the instance and those below it.
      - 1,475
    * - ``handoff`` (``chp_loop_handoff``)
      - 6,770
-     - 4,942
+     - 4,832
      - 693
    * - ``queue`` (``chp_loop_queue``)
      - 4,061
-     - 3,838
-     - 765
+     - 3,164
+     - 521
    * - ``queue/order`` (``chp_fifo``)
      - 2,048
-     - 2,021
-     - 604
+     - 1,130
+     - 312
    * - ``control`` (``chp_loop_control``)
      - 3,037
-     - 2,892
-     - 542
+     - 3,098
+     - 590
    * - ``cfg_store`` (``chp_loop_cfg_store``)
      - 1,839
-     - 1,882
+     - 2,121
      - 214
 
 The flow maps every sum and comparison to a Kogge-Stone adder, which costs several hundred cells
 at 40 bits and more. The handoff unit and the event counters of the register block therefore use
-ripple carries wherever a sum has a whole cycle. The handoff unit took 1,828 cells off, while the
-register block stayed within the spread of about 100 cells between runs of the same RTL (the
-sequencer, which did not change, moved by 42). The handoff unit registers the chips left, the
+ripple carries wherever a sum has a whole cycle. The handoff unit took 1,938 cells off, while the
+register block stayed within the spread of about 200 cells between runs of the same RTL (the
+configuration store, which did not change, moved by 193 between this tree and the one before it,
+which gave 55,744 cells and 7,458 flops). The handoff unit registers the chips left, the
 chips before the wrap and the side of the period on every cycle, so that neither the program's
 operand nor the Combine step waits for a sum, and the whole samples to the epoch and the start
 time each select between two short sums by a carry. It also takes the span from a 24-bit
 difference and a comparison of the high parts, and builds its answer from the request and the
 captured words instead of a copy of them. The queue updates its count of waiting channels from the
-changes of each cycle, and the control block picks the next commit report through a tree.
+changes of each cycle, and its order FIFO holds one place per channel (loop document, Jobs), half
+its earlier depth. The control block picks the next commit report through a tree.
 
 A run with the reset values of the 39 global parameter words folded into their write data gave the
 register block 8,845 cells against 8,435, because the folded write buses and load enables took more
 buffers than the reset gates they saved, so each word keeps its own reset. These words stay in
 flops because the sequencer reads any of them in the cycle that it issues an instruction. The
-queue's order FIFO (96 entries of 6 bits) is below the 4,096 bits at which the RAM wrappers use
+queue's order FIFO (48 entries of 6 bits) is below the 4,096 bits at which the RAM wrappers use
 SRAM, so it also stays in flops. The target reports no timing, so the ripple sums of the handoff
 unit have not been timed at the slow corner.
 
