@@ -1302,8 +1302,8 @@ Ports
      - Clock and synchronous reset
    * - ``packets``
      - ``chp_stream_if.sink`` of ``packet_t``
-     - Packets from the integration unit. ``ready`` is low during reset, in the cycle a job is taken
-       from the queue and in the cycle a switch event starts a seed.
+     - Packets from the integration unit. ``ready`` is low during reset, in the cycle a place leaves
+       the order queue (see `Jobs`_) and in the cycle a switch event starts a seed.
    * - ``rates``
      - ``chp_rate_if.source``
      - Rate writes to the correlator array, one cycle each
