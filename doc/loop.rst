@@ -246,8 +246,10 @@ with the NH phase of word 57 give the length of the next interval and the wait b
 and all other fields of ``PageLoopCtrl`` still apply. Every slot reads as the page reset values
 (spacing 8, no override) until it is written or copied into.
 
-Loop types 4 to 7 are unsupported. A job of an unsupported type writes nothing and sets
-``LoopError.Unsupported``.
+Loop types 4 to 7 are unsupported. A packet job of an unsupported type writes nothing and sets
+``LoopError.Unsupported``. The seed does not depend on the loop type, so a start runs it whatever
+loop type ``PageLoopCtrl`` or the stage override names, and a later commit to a supported type runs
+on the seeded state.
 
 Gain sets
 ~~~~~~~~~
@@ -1094,12 +1096,19 @@ must therefore dwell several time constants.
 Jobs
 ----
 
-The engine keeps one job per channel. A packet is stored in its channel's entry and the channel is
-queued in arrival order. A packet that finds its channel's entry still waiting replaces the older
-packet, which is counted in ``LoopSuperseded`` and never runs, so the loop state advances once for
-the two intervals. A packet that finds a seed waiting for its channel is dropped and counted the
-same way, because the seed must run first. Within the load budget neither happens, because a
-channel's next packet comes at least 1 ms later.
+The engine keeps one job per channel. A packet is stored in its channel's entry, and the channel
+takes a place at the end of the order queue when it holds none. A packet that finds its channel's
+entry still waiting replaces the older packet, which is counted in ``LoopSuperseded`` and never
+runs, so the loop state advances once for the two intervals. A packet that finds a seed waiting for
+its channel is dropped and counted the same way, because the seed must run first. Within the load
+budget neither happens, because a channel's next packet comes at least 1 ms later.
+
+A channel keeps its place until the place reaches the head of the queue, even when an abort drops
+its waiting job. A job stored while the channel holds a place runs at that place, so the seed of a
+restart or a packet that replaces another can run ahead of jobs that arrived before it. A place
+whose channel has no job when it reaches the head is passed over in one cycle. The order queue
+therefore holds at most one place per channel, ``NumChannels`` places in all, and has room for
+exactly that many, so a seed, which cannot wait, always finds room. The queue checker asserts both.
 
 Jobs run one at a time in queue order. A job reads ``PageCorrCtrl``, ``PageSeqStage`` and
 ``PageLoopCtrl`` of the slot selected by the packet's generation (slot = ``generation[0]``), one word
@@ -1156,6 +1165,12 @@ packet) of the switched channel with the new generation. It reports at once when
 been started since reset or its last abort, or when the channel is an odd channel with ``PAIR`` set in
 the new slot (a paired slave gets no packets).
 
+It also reports at once for a switch with ``started`` = 0 whose task number differs from that of the
+channel's last switch. Such a switch comes from a retask whose start sample had already passed when
+the old task stopped, and the channel is idle after it, so no job of the new generation follows. The
+channel then counts as not started until its next start. A job of the old task that is still queued
+or running finishes as usual.
+
 An abort drops the channel's waiting job, cancels a pending done report, clears the channel's owner
 and is acknowledged on the next cycle. A job of the channel that is already running, or that ends
 in the cycle of the abort, finishes without a rate write, a loop record or a fault event. Its
@@ -1208,6 +1223,13 @@ loop record offered, and flags. The time stamp is the packet's ``sample_time``.
 
 For a job that wrote nothing the binary32 words are zero. A record the DMA cannot take is counted in
 ``LoopRecordDrops``.
+
+The engine offers a loop record at least 64 cycles after the previous one, the spacing that the DMA
+document (Record sources) gives for this source. A job with a record to send that would end sooner
+waits before its end, and holds its slot while it waits. A stale job and a job of an unsupported
+type end a few cycles after they are taken and wait the longest, while a job that runs its program,
+to its end or to a fault, waits a few cycles at most. A job without a record never waits, and
+neither does a job of an aborted channel, which sends none.
 
 Registers
 ---------
@@ -1297,8 +1319,8 @@ Ports
      - Clock and synchronous reset
    * - ``packets``
      - ``chp_stream_if.sink`` of ``packet_t``
-     - Packets from the integration unit. ``ready`` is low during reset, in the cycle a job is taken
-       from the queue and in the cycle a switch event starts a seed.
+     - Packets from the integration unit. ``ready`` is low during reset, in the cycle a place leaves
+       the order queue (see `Jobs`_) and in the cycle a switch event starts a seed.
    * - ``rates``
      - ``chp_rate_if.source``
      - Rate writes to the correlator array, one cycle each
@@ -1311,7 +1333,7 @@ Ports
      - Switch events, done reports, aborts and acknowledgements
    * - ``loop_records``
      - ``chp_record_if.source``
-     - Loop records to the DMA
+     - Loop records to the DMA, at least 64 cycles apart
    * - ``events``
      - ``chp_stream_if.source`` of ``event_t``
      - Fault events to the sequencer. A job waits for ``ready`` before it ends.
@@ -1380,6 +1402,22 @@ with each switch before the last packet of the old length and a wait of 10 ms be
 interval. It checks every job against the reference functions, and the carrier word of the last job
 before each change against ``w' + G1 * ep * len / (lenn + W)`` in real arithmetic within 2 LSB. It
 also checks that the spread moves each of these words by more than 100 LSB.
+``loop_queue_aborts`` queues a switch into the Kalman filter on 16 channels, then aborts and restarts
+24 other channels 160 times without a pause and restarts 8 idle ones, while most of the Kalman jobs
+still wait. It checks that every job taken belongs to its channel's live task, that every last start
+completes its commit, and that a packet of every channel afterwards matches the reference functions.
+``loop_seed_types`` starts 16 channels on a loop type of 4 to 7, named by ``PageLoopCtrl`` or by the
+stage override, half of them after an earlier task, and then commits each supported type in turn.
+It checks every job against the reference functions, whose state after a start is the seed's.
+``loop_stopped_retask`` stops 8 running channels with a switch that has ``started`` = 0 and the
+next task number, half of them during a job of the old task. It checks that the done report comes
+within 8 cycles, that an ordinary commit before it still waits for a job of its generation, and that
+the next start and its jobs run and match the reference functions.
+``loop_record_spacing`` sends one packet of each of 14 channels with ``LoopRecord`` set back to
+back, 24 times: two channels of each supported type, four of type 5, two whose gains fault the job,
+and a stale packet in one of five. It checks every record against the reference functions, and
+every test checks that no two loop records come less than 64 cycles apart. The same test runs four
+jobs of type 6 without records back to back and checks that they take at most 16 cycles each.
 The tests run in ``make test``, and ``python3 scripts/run_tests.py loop_jitter loop_load``
 runs the two that measure these figures alone. The targets are the specification's.
 
@@ -1416,10 +1454,10 @@ runs the two that measure these figures alone. The targets are the specification
      - 64 cycles
      - 54 cycles (FLL), 60 cycles (any job outside the Kalman filter, 57 without the reads of `Next interval`_)
      - ``loop_load``, ``loop_function``
-   * - 48 packets of 1 ms FLL jobs arriving together just after a handoff has started, last rate
-       write after the first packet
+   * - 48 packets of 1 ms FLL jobs arriving together just after a handoff has started, every
+       channel with ``LoopRecord`` set, last rate write after the first packet
      - 4,092 cycles
-     - 2,946 cycles
+     - 3,176 cycles
      - ``loop_load``
    * - Handoff job from its start to its end
      -
@@ -1483,8 +1521,11 @@ runs the two that measure these figures alone. The targets are the specification
    * - Standard cells of ``chp_loop`` with the Kalman program at full size (48 channels), SRAM
        macros excluded
      - 50,000
-     - 55,246 (7,414 flops) with the area cuts of the handoff unit, the control and the queue, and
-       58,271 (7,596 flops) with the spread of the proportional term alone, each over the budget.
+     - 55,641 (7,268 flops) with the order queue's one place per channel, the record spacing and
+       the stop rule, against 55,744 (7,458 flops) for the same flow on the tree before them. 55,246
+       (7,414 flops) in an earlier run with the area cuts of the handoff unit, the control and the
+       queue, and 58,271 (7,596 flops) with the spread of the proportional term alone, each over the
+       budget.
        57,355 cells before both, and 48,185 before the three global gain sets, the next-length rule
        and the wait rule (:doc:`physical`, Loop engine alone)
      - ``make synth_unit UNIT=chp_loop``
@@ -1522,5 +1563,5 @@ changed fetch has not been through ``make synth`` yet.
 
 The load figure is counted from the cycle the first packet is offered, so the integration unit's own
 latency from the dump to its first packet is not included in it. With packets arriving back to back
-or every 32 cycles, the engine needs about 61 cycles per job, so the last write lands at the same
-time in both cases.
+or every 32 cycles, the engine needs about 61 cycles per job, or 64 when every job sends a loop
+record (see `Loop records`_), so the last write lands at the same time in both cases.

@@ -100,6 +100,11 @@ module tb_loop;
   int unsigned records_seen = 0;
   int unsigned interrupts = 0;
   logic [15:0] next_record_sequence = 0;
+  // Fewest cycles between two loop records, and the cycle of the last one since reset
+  localparam int unsigned RecordSpacingCycles = 64;
+  bit record_since_reset = 0;
+  longint unsigned last_record_cycle = 0;
+  longint unsigned closest_records = '1;
   int unsigned records_dropped_by_tb = 0;
   int unsigned events_seen = 0;
   int unsigned events_expected = 0;
@@ -163,6 +168,12 @@ module tb_loop;
   int unsigned window_switched_first = 0;
   int window_earliest = 1000;
   int window_latest = -1000;
+
+  // Task of each channel's last start, and whether an abort has closed the channel since
+  bit take_check = 0;
+  bit channel_open[NumChannels];
+  task_num_t open_task[NumChannels];
+  int unsigned takes_checked = 0;
 
   // Keep the tasks and functions in a class, because Verilator inlines a module task into every
   // caller, which turned the whole testbench into one coroutine that took most of the build
@@ -256,6 +267,15 @@ module tb_loop;
                        next_record_sequence));
       end
       next_record_sequence = loop_records.record.header.sequence_num + 1'b1;
+      if (record_since_reset) begin
+        if (cycle - last_record_cycle < RecordSpacingCycles) begin
+          bench.fail($sformatf("loop record %0d cycles after the previous one, at least %0d expected",
+                               cycle - last_record_cycle, RecordSpacingCycles));
+        end
+        if (cycle - last_record_cycle < closest_records) closest_records = cycle - last_record_cycle;
+      end
+      record_since_reset = 1;
+      last_record_cycle = cycle;
       records_seen++;
       bench.check_record(loop_records.record);
       if ($urandom_range(0, 99) < drop_percent) begin
@@ -295,6 +315,29 @@ module tb_loop;
       request = packet_requests.pop_front();
       bench.predict_and_send(request.packet, request.stale, request.optional, request.gap);
       packets_completed++;
+    end
+  end
+
+  // Check that every job taken belongs to its channel's live task, then follow the starts and aborts
+  always @(posedge clk) begin
+    if (rst) begin
+      foreach (channel_open[c]) channel_open[c] = 0;
+    end else begin
+      if (take_check && dut.queue.job_valid && dut.sequencer.job_ready) begin
+        takes_checked++;
+        if (!channel_open[dut.queue.job.packet.channel]
+            || open_task[dut.queue.job.packet.channel] != dut.queue.job.packet.task_num) begin
+          bench.fail($sformatf("%s job of channel %0d task %0d taken, live task %0d%s",
+                               dut.queue.job.seed ? "seed" : "packet", dut.queue.job.packet.channel,
+                               dut.queue.job.packet.task_num, open_task[dut.queue.job.packet.channel],
+                               channel_open[dut.queue.job.packet.channel] ? "" : " (aborted)"));
+        end
+      end
+      if (ctrl.abort_valid) channel_open[ctrl.abort_channel] = 0;
+      if (ctrl.switch_valid && ctrl.switch_event.started) begin
+        channel_open[ctrl.switch_event.channel] = 1;
+        open_task[ctrl.switch_event.channel] = ctrl.switch_event.task_num;
+      end
     end
   end
 
@@ -518,8 +561,9 @@ module tb_loop;
     return -1;
   endfunction
 
-  task automatic switch_channel(channel_t channel, generation_t generation, task_num_t task_num, bit started);
-    wait_channel(channel);
+  task automatic switch_channel(channel_t channel, generation_t generation, task_num_t task_num, bit started,
+                                bit wait_first = 1);
+    if (wait_first) wait_channel(channel);
     done_needed[channel]++;
     if (trace) $display("trace %0d: switch channel %0d generation %0d task %0d started %0b", cycle, channel,
                         generation, task_num, started);
@@ -590,6 +634,7 @@ module tb_loop;
     globals = GlobalReset;
     foreach (gain_sets[set, k]) gain_sets[set][k] = k == 0 ? 32'd0 : page_reset_value(page_word_t'(40 + k));
     next_record_sequence = 0;
+    record_since_reset = 0;
     events_expected = events_seen;
     foreach (outstanding[c]) begin
       outstanding[c] = 0;
@@ -1099,6 +1144,9 @@ module tb_loop;
   `include "tb_loop_window.svh"
   `include "tb_loop_kalman_length.svh"
   `include "tb_loop_pll_length.svh"
+  `include "tb_loop_queue.svh"
+  `include "tb_loop_starts.svh"
+  `include "tb_loop_records.svh"
 
   endclass
 
@@ -1123,6 +1171,10 @@ module tb_loop;
           "window": bench.run_window();
           "kalman_length": bench.run_kalman_length();
           "pll_length": bench.run_pll_length();
+          "queue_aborts": bench.run_queue_aborts();
+          "seed_types": bench.run_seed_types();
+          "stopped_retask": bench.run_stopped_retask();
+          "record_spacing": bench.run_record_spacing();
           default: bench.fail({"unknown mode ", mode});
         endcase
       end
