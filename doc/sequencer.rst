@@ -668,7 +668,9 @@ bits, and unlisted bits read as 0 and ignore writes.
      - ``SeqCommand``
      - WO, reads 0
      -
-     - Bits 5:0 channel, bits 9:8 operation: 1 handoff from the held result, 2 release
+     - Bits 5:0 channel, bits 9:8 operation: 1 handoff from the held result, 2 release. The engine
+       holds one command until it takes it, and a handoff command waits while an earlier handoff is
+       with the loop engine. A command written while one is held is refused with ``CommandRefused``.
    * - 0x10
      - ``SeqHandoffTimeout``
      - RW
