@@ -386,6 +386,21 @@ module tb_dma;
   // Drive the record sources
   bit traffic_on = 1'b0;
   bit flood = 1'b0;
+
+  // Paced rounds: each source at its shortest spacing from a phase of its own, the sequencer's
+  // source with a whole sweep held on its port
+  localparam int unsigned PacedSpacing[NumSources] = '{32, 1024, 32, 64, 100, 64, 1};
+  localparam int unsigned PacedCount[NumSources] = '{48, 3, 48, 48, 30, 2, 150};
+  bit paced = 1'b0;
+  longint unsigned paced_start[NumSources];
+  int unsigned paced_drops = 0;
+
+  function automatic bit paced_due(int unsigned s);
+    longint unsigned offset;
+    if (!paced || cycle < paced_start[s]) return 1'b0;
+    offset = cycle - paced_start[s];
+    return offset % PacedSpacing[s] == 0 && offset / PacedSpacing[s] < PacedCount[s];
+  endfunction
   // A drop report reaches the testbench two edges after the record was driven
   longint unsigned sent_id_history[NumSources][2];
   bit sent_valid_history[NumSources][2];
@@ -433,7 +448,7 @@ module tb_dma;
       sent_valid_history[s][0] = 1'b0;
       if (holding) begin
         // Keep the record until the DMA takes it
-      end else if ((traffic_on || flood) && (flood || burst_left != 0 || $urandom_range(
+      end else if (paced_due(s) || (traffic_on || flood) && (flood || burst_left != 0 || $urandom_range(
               999
           ) < source_permille)) begin
         record_t record;
@@ -1110,6 +1125,26 @@ module tb_dma;
     end
   endtask
 
+  // Send paced rounds while the rings are serviced
+  task automatic run_paced(int unsigned rounds);
+    int unsigned drops_before;
+    drops_before = dropped_seen.sum();
+    irq_mark = interrupts;
+    write_register(DmaIrqStatus, 32'h0F);
+    service_on = 1'b1;
+    for (int unsigned round = 0; round < rounds; round++) begin
+      for (int unsigned s = 0; s < NumSources; s++) begin
+        paced_start[s] = cycle + 2 + longint'($urandom_range(PacedSpacing[s] - 1));
+      end
+      paced = 1'b1;
+      repeat (3500) @(posedge clk);
+      paced = 1'b0;
+      paced_drops = dropped_seen.sum() - drops_before;
+      $display("%0d: round %0d, %0d records sent, %0d received, %0d dropped at the FIFOs", cycle,
+               round, next_id, received_count, paced_drops);
+    end
+  endtask
+
   // Poll a register every cycle until the DMA answers, from reset
   task automatic first_access_after_reset(output longint unsigned first_cycle);
     bit error;
@@ -1404,6 +1439,8 @@ module tb_dma;
         $display("%0d: %0d records sent to disabled rings", cycle, next_id);
       end
       flood = 1'b0;
+    end else if (test_name == "dma_rates") begin
+      run_paced(traffic_cycles / 3500);
     end else if (remap) begin
       run_traffic(traffic_cycles / 2);
       drain();
@@ -1443,6 +1480,15 @@ module tb_dma;
       if (abort_wait_limit != 0 && max_abort_wait > abort_wait_limit) begin
         fail($sformatf("an abort waited %0d cycles for its acknowledge, limit %0d", max_abort_wait,
                        abort_wait_limit));
+      end
+    end
+    if (test_name == "dma_rates") begin
+      // With the slave taking every beat no source may lose a record, and with a slow slave some must
+      if ($test$plusargs("no_drops") && paced_drops != 0) begin
+        fail($sformatf("%0d records dropped at the FIFOs while the slave kept up", paced_drops));
+      end
+      if (!$test$plusargs("no_drops") && paced_drops == 0) begin
+        fail("no record dropped under a slow slave");
       end
     end
     if (irq_mask == '0 && interrupts != 0) begin

@@ -4,11 +4,11 @@ module chp_dma
   import chp_pkg::*;
   import chp_regs_pkg::*;
 #(
-    parameter int unsigned MeasurementDepth = 8,
+    parameter int unsigned MeasurementDepth = 10,
     parameter int unsigned EventDepth = 4,
-    parameter int unsigned DumpDepth = 8,
-    parameter int unsigned LoopDepth = 4,
-    parameter int unsigned BitStreamDepth = 2,
+    parameter int unsigned DumpDepth = 10,
+    parameter int unsigned LoopDepth = 10,
+    parameter int unsigned BitStreamDepth = 10,
     parameter int unsigned AcquisitionDepth = 2,
     parameter int unsigned SeqEventDepth = 4,
     parameter int unsigned MaxOutstanding = 8
@@ -88,6 +88,8 @@ module chp_dma
       | (DmaSources'(1) << DmaSourceBitStream) | (DmaSources'(1) << DmaSourceSeqEvent);
   localparam logic [DmaSources-1:0] AfterAbortSources = DmaSources'(1) << DmaSourceSeqEvent;
   localparam logic [DmaSources-1:0] HeldSources = DmaSources'(1) << DmaSourceSeqEvent;
+  localparam logic [DmaSources-1:0] SlaveSources = (DmaSources'(1) << DmaSourceMeasurement)
+      | (DmaSources'(1) << DmaSourceDump);
   localparam int unsigned Depths[DmaSources] = '{
       MeasurementDepth,
       EventDepth,
@@ -97,6 +99,9 @@ module chp_dma
       AcquisitionDepth,
       SeqEventDepth
   };
+
+  // Shortest spacing of each source's records in cycles, in source order
+  localparam int unsigned Spacings[DmaSources] = '{32, 1024, 32, 64, 100, 64, 64};
 
   typedef logic [IndexWidth-1:0] ring_index_t;
   typedef logic [CounterWidth-1:0] counter_t;
@@ -123,6 +128,7 @@ module chp_dma
   logic [NumSources-1:0] fifo_pop_valid;
   logic [NumSources-1:0] fifo_pop_ready;
   logic [NumSources-1:0] fifo_has_two;
+  logic [NumSources-1:0] region_full;
   logic records_empty;
   logic [NumSources-1:0] head_killed;
   logic [NumSources-1:0] next_killed;
@@ -134,6 +140,9 @@ module chp_dma
 
   // Aborted channels
   logic [MaxChannels-1:0] kill;
+  logic [MaxChannels-1:0] slave_kill;
+  logic slave_clear_valid;
+  channel_t slave_clear_channel;
   counter_t abort_drops;
   logic abort_drops_write;
 
@@ -265,6 +274,8 @@ module chp_dma
       .ChannelSources(ChannelSources),
       .AfterAbortSources(AfterAbortSources),
       .HeldSources(HeldSources),
+      .SlaveSources(SlaveSources),
+      .Spacings(Spacings),
       .OccupancyWidth(OccupancyWidth),
       .ExportDepth(ExportDepth)
   ) records (
@@ -279,6 +290,7 @@ module chp_dma
       .full_drop(full_drop),
       .queued(fifo_pop_valid),
       .queued_two(fifo_has_two),
+      .region_full(region_full),
       .release_head(fifo_pop_ready),
       .export_write(export_write),
       .export_write_index(export_write_index),
@@ -295,6 +307,9 @@ module chp_dma
       .kill_set_channel(ctrl.abort_channel),
       .kill_clear_valid(ctrl.switch_valid && ctrl.switch_event.started),
       .kill_clear_channel(ctrl.switch_event.channel),
+      .slave_kill(slave_kill),
+      .slave_clear_valid(slave_clear_valid),
+      .slave_clear_channel(slave_clear_channel),
       .head_killed(head_killed),
       .next_killed(next_killed),
       .occupancy(occupancy),
@@ -307,13 +322,15 @@ module chp_dma
   // Pick a record or an export burst
   chp_dma_arbiter #(
       .NumSources(NumSources),
-      .NumRings  (NumRings)
+      .NumRings(NumRings),
+      .LowSources(HeldSources)
   ) arbiter (
       .clk(clk),
       .local_rst(local_rst),
       .accepting(accepting),
       .queued(fifo_pop_valid),
       .queued_two(fifo_has_two),
+      .region_full(region_full),
       .head_killed(head_killed),
       .next_killed(next_killed),
       .release_head(fifo_pop_ready),
@@ -524,6 +541,9 @@ module chp_dma
       .resetting(reset_state != StateRun),
       .ctrl(ctrl),
       .kill(kill),
+      .slave_kill(slave_kill),
+      .slave_clear_valid(slave_clear_valid),
+      .slave_clear_channel(slave_clear_channel),
       .occupancy(occupancy),
       .release_head(fifo_pop_ready),
       .decide_kill(decide_kill),

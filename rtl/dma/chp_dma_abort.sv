@@ -17,8 +17,11 @@ module chp_dma_abort
 
     chp_unit_ctrl_if.unit ctrl,
 
-    // Channels whose records are discarded
+    // Channels whose records are discarded, and whose slave records are
     output logic [MaxChannels-1:0] kill,
+    output logic [MaxChannels-1:0] slave_kill,
+    output logic                   slave_clear_valid,
+    output channel_t               slave_clear_channel,
 
     // Records held and records leaving
     input logic [NumSources-1:0][OccupancyWidth-1:0] occupancy,
@@ -74,6 +77,28 @@ module chp_dma_abort
       end
     end
   end
+
+  // Keep the slave records of a channel once its abort is acknowledged. A slave's records carry its
+  // master's task, which the slave's abort leaves running, so no later start of the slave ends it.
+  logic [MaxChannels-1:0] released;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      released <= '0;
+    end else begin
+      for (int unsigned c = 0; c < MaxChannels; c++) begin
+        if (ctrl.switch_valid && ctrl.switch_event.started && ctrl.switch_event.channel == channel_t'(c)) begin
+          released[c] <= 1'b0;
+        end
+        if (abort_ack && abort_head == channel_t'(c)) released[c] <= 1'b1;
+        if (ctrl.abort_valid && ctrl.abort_channel == channel_t'(c)) released[c] <= 1'b0;
+      end
+    end
+  end
+
+  assign slave_kill = kill & ~released;
+  assign slave_clear_valid = abort_ack;
+  assign slave_clear_channel = abort_head;
 
   // Acknowledge aborts in batches. When an abort reaches the head of the queue, it and every abort
   // queued behind it wait until the records held at that moment have left, and those of their

@@ -15,6 +15,7 @@ module chp_dma_abort_checker
 
     input logic [NumSources-1:0] channel_sources,
     input logic [NumSources-1:0] after_abort_sources,
+    input logic [NumSources-1:0] slave_sources,
 
     input logic     switch_valid,
     input switch_t  switch_event,
@@ -63,9 +64,12 @@ module chp_dma_abort_checker
   end
 
   assign header = record_header_t'(record_beat);
-  // Records of work begun after an abort are written whatever the aborts, so they are left out
+  // Records of work begun after an abort are written whatever the aborts, so they are left out. So
+  // are a paired slave's records, which belong to its master's task and are written again once
+  // the slave's own abort is acknowledged.
   assign header_checked = header_due && channel_sources[header_source]
-      && !(after_abort_sources[header_source] && header.flags[SeqAfterAbortBit]);
+      && !(after_abort_sources[header_source] && header.flags[SeqAfterAbortBit])
+      && !(slave_sources[header_source] && header.flags[0]);
 
   // Keep the channels of every burst until its write response, in decision order. The engine works
   // on the burst decided last, so a header joins the newest entry.
@@ -149,6 +153,7 @@ bind chp_dma chp_dma_abort_checker #(
     .resetting(reset_state != StateRun),
     .channel_sources(ChannelSources),
     .after_abort_sources(AfterAbortSources),
+    .slave_sources(SlaveSources),
     .switch_valid(ctrl.switch_valid),
     .switch_event(ctrl.switch_event),
     .abort_ack_valid(ctrl.abort_ack_valid),

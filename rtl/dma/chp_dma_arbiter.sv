@@ -6,6 +6,8 @@ module chp_dma_arbiter
 #(
     parameter  int unsigned NumSources       = DmaSources,
     parameter  int unsigned NumRings         = DmaRings,
+    // Sources served only while no other source has a record queued or their FIFO is full
+    parameter  logic [NumSources-1:0] LowSources = '0,
     localparam int unsigned SourceWidth      = $clog2(NumSources),
     localparam int unsigned RingWidth        = $clog2(NumRings),
     localparam int unsigned IndexWidth       = DmaRingIndexWidth,
@@ -19,6 +21,7 @@ module chp_dma_arbiter
     // Head records of the source FIFOs
     input  logic [NumSources-1:0] queued,
     input  logic [NumSources-1:0] queued_two,
+    input  logic [NumSources-1:0] region_full,
     input  logic [NumSources-1:0] head_killed,
     input  logic [NumSources-1:0] next_killed,
     output logic [NumSources-1:0] release_head,
@@ -58,6 +61,7 @@ module chp_dma_arbiter
   typedef logic [SlotAddressWidth-1:0] slot_address_t;
 
   logic [SourceWidth-1:0] last_source;
+  logic [NumSources-1:0] eligible;
   logic chosen_valid;
   logic chosen_ring_open;
   logic decide;
@@ -75,7 +79,9 @@ module chp_dma_arbiter
   logic chosen_room_two;
   logic chosen_contiguous;
 
-  // Pick the next source round robin
+  // Pick the next source round robin, a low source only when no other waits or its FIFO is full
+  assign eligible = (queued & ~LowSources) != '0 ? queued & (~LowSources | region_full) : queued;
+
   always_comb begin
     chosen_valid  = 1'b0;
     chosen_source = last_source;
@@ -85,7 +91,7 @@ module chp_dma_arbiter
       if (candidate >= (SourceWidth + 1)'(NumSources)) begin
         candidate = candidate - (SourceWidth + 1)'(NumSources);
       end
-      if (!chosen_valid && queued[candidate[SourceWidth-1:0]]) begin
+      if (!chosen_valid && eligible[candidate[SourceWidth-1:0]]) begin
         chosen_valid  = 1'b1;
         chosen_source = candidate[SourceWidth-1:0];
       end

@@ -9,8 +9,13 @@ module chp_dma_records
     parameter logic [NumSources-1:0] ChannelSources = '1,
     // Sources whose records with the after-abort flag belong to work begun after the abort
     parameter logic [NumSources-1:0] AfterAbortSources = '0,
+    // Sources whose records carry the slave bit in flag 0
+    parameter logic [NumSources-1:0] SlaveSources = '0,
     // Sources that hold a record until ready, so that a full landing register drops nothing
     parameter logic [NumSources-1:0] HeldSources = '0,
+    // Shortest spacing of each source's records in cycles, the time its landing register has to
+    // empty before the next record
+    parameter int unsigned Spacings[NumSources] = '{default: 32},
     // Wide enough for the deepest source and one record in the mover
     parameter int unsigned OccupancyWidth = 5,
     // Snapshot export beats held behind the record regions
@@ -33,6 +38,7 @@ module chp_dma_records
     // Queued records, per source
     output logic [NumSources-1:0] queued,
     output logic [NumSources-1:0] queued_two,
+    output logic [NumSources-1:0] region_full,
     input  logic [NumSources-1:0] release_head,
 
     // Export beats, written while the mover leaves the RAM free
@@ -55,6 +61,10 @@ module chp_dma_records
     input  channel_t                                       kill_set_channel,
     input  logic                                           kill_clear_valid,
     input  channel_t                                       kill_clear_channel,
+    // Slave records of a channel are discarded only until its abort is acknowledged
+    input  logic     [MaxChannels-1:0]                     slave_kill,
+    input  logic                                           slave_clear_valid,
+    input  channel_t                                       slave_clear_channel,
     output logic     [ NumSources-1:0]                     head_killed,
     output logic     [ NumSources-1:0]                     next_killed,
     output logic     [ NumSources-1:0][OccupancyWidth-1:0] occupancy,
@@ -72,6 +82,8 @@ module chp_dma_records
   localparam int unsigned Words = RecordBeats + ExportDepth;
   localparam int unsigned WordWidth = $clog2(Words);
   localparam int unsigned CountWidth = $clog2(max_depth() + 1);
+  localparam int unsigned SlackWidth = 7;
+  localparam int unsigned SlackLimit = (1 << SlackWidth) - 1;
 
   typedef logic [BeatsPerRecord-1:0][MasterDataWidth-1:0] record_beats_t;
   typedef logic [SlotWidth-1:0] slot_t;
@@ -101,11 +113,14 @@ module chp_dma_records
   logic [NumSources-1:0] move_done;
   logic [NumSources-1:0] landing_killed;
   logic [NumSources-1:0] landing_spared;
+  logic [NumSources-1:0] landing_slave;
+  logic [NumSources-1:0] landing_marked;
   logic [NumSources-1:0] landing_free;
   logic moving;
   logic [SourceWidth-1:0] move_source;
   logic [2:0] move_beat;
-  logic [SourceWidth-1:0] last_moved;
+  logic [NumSources-1:0][SlackWidth-1:0] slack;
+  logic [NumSources-1:0] move_candidate;
   logic move_found;
   logic [SourceWidth-1:0] move_pick;
   logic move_start;
@@ -121,6 +136,7 @@ module chp_dma_records
   logic [NumSources-1:0] room;
   channel_t tag[Slots];
   logic [Slots-1:0] tag_channel;
+  logic [Slots-1:0] tag_slave;
   logic [Slots-1:0] slot_killed;
 
   // RAM ports
@@ -137,10 +153,13 @@ module chp_dma_records
     // A killed record leaves its landing register in the cycle it is looked at. A record of work
     // begun after an abort is never killed.
     assign landing_spared[s] = AfterAbortSources[s] && landing[s].header.flags[SeqAfterAbortBit];
+    assign landing_slave[s] = SlaveSources[s] && landing[s].header.flags[0];
+    assign landing_marked[s] = landing_slave[s] ? slave_kill[channel_t'(landing[s].header.channel)]
+                             : kill[channel_t'(landing[s].header.channel)];
     assign landing_killed[s] = landing_full[s] && ChannelSources[s] && !landing_spared[s]
                                && !(moving && move_source == SourceWidth'(s))
                                && 32'(landing[s].header.channel) < MaxChannels
-                               && kill[channel_t'(landing[s].header.channel)];
+                               && landing_marked[s];
     assign move_killed[s] = landing_killed[s];
     assign landing_free[s] = !landing_full[s] || move_done[s] || landing_killed[s];
     assign landing_take[s] = source_valid[s] && accepting
@@ -154,6 +173,7 @@ module chp_dma_records
     assign move_done[s] = moving && move_source == SourceWidth'(s) && move_beat == 3'(BeatsPerRecord - 1);
     assign room[s] = count[s] != CountWidth'(Depths[s]);
     assign queued[s] = count[s] != '0;
+    assign region_full[s] = !room[s];
     assign queued_two[s] = count[s] >= CountWidth'(2);
 
     // Offer a held source the landing register only while it is empty, which keeps ready off the
@@ -201,20 +221,40 @@ module chp_dma_records
     end
   end
 
-  // Pick the next landing register to move, round robin
-  always_comb begin
-    move_found = 1'b0;
-    move_pick  = last_moved;
-    for (int unsigned offset = 1; offset <= NumSources; offset++) begin
-      logic [SourceWidth:0] candidate;
-      candidate = {1'b0, last_moved} + (SourceWidth + 1)'(offset);
-      if (candidate >= (SourceWidth + 1)'(NumSources)) begin
-        candidate = candidate - (SourceWidth + 1)'(NumSources);
+  // Count down the cycles left before each source may present its next record
+  always_ff @(posedge clk) begin
+    if (local_rst) begin
+      slack <= '{default: SlackWidth'(SlackLimit)};
+    end else begin
+      for (int unsigned s = 0; s < NumSources; s++) begin
+        if (landing_take[s]) begin
+          slack[s] <= SlackWidth'(Spacings[s] < SlackLimit ? Spacings[s] : SlackLimit);
+        end else if (slack[s] != '0) begin
+          slack[s] <= slack[s] - 1'b1;
+        end
       end
-      if (!move_found && landing_full[candidate[SourceWidth-1:0]] && !landing_killed[candidate[SourceWidth-1:0]]
-          && room[candidate[SourceWidth-1:0]]) begin
+    end
+  end
+
+  // Move the landing register that must empty first. A held source waits for the others until its
+  // own spacing has passed, because its record stays on its port and costs nothing by waiting.
+  for (genvar s = 0; s < NumSources; s++) begin : g_candidate
+    assign move_candidate[s] = landing_full[s] && !landing_killed[s] && room[s]
+                               && !(moving && move_source == SourceWidth'(s));
+  end
+
+  always_comb begin
+    logic [SlackWidth:0] best;
+    move_found = 1'b0;
+    move_pick  = '0;
+    best       = '1;
+    for (int unsigned s = 0; s < NumSources; s++) begin
+      logic [SlackWidth:0] key;
+      key = {HeldSources[s] && slack[s] != '0, slack[s]};
+      if (move_candidate[s] && (!move_found || key < best)) begin
         move_found = 1'b1;
-        move_pick  = candidate[SourceWidth-1:0];
+        move_pick  = SourceWidth'(s);
+        best       = key;
       end
     end
   end
@@ -225,20 +265,17 @@ module chp_dma_records
       moving <= 1'b0;
       move_source <= '0;
       move_beat <= '0;
-      last_moved <= SourceWidth'(NumSources - 1);
     end else if (!moving || move_beat == 3'(BeatsPerRecord - 1)) begin
-      moving <= move_found && !(moving && move_pick == move_source);
+      moving <= move_found;
       move_source <= move_pick;
       move_beat <= '0;
-      if (move_found && !(moving && move_pick == move_source)) last_moved <= move_pick;
     end else begin
       move_beat <= move_beat + 1'b1;
     end
   end
 
   // Tag each slot with the channel of its record when the move starts
-  assign move_start = (!moving || move_beat == 3'(BeatsPerRecord - 1)) && move_found
-                      && !(moving && move_pick == move_source);
+  assign move_start = (!moving || move_beat == 3'(BeatsPerRecord - 1)) && move_found;
   assign move_channel = channel_t'(landing[move_pick].header.channel);
   assign move_channel_valid = 32'(landing[move_pick].header.channel) < MaxChannels
                               && !landing_spared[move_pick];
@@ -247,26 +284,31 @@ module chp_dma_records
     if (move_start) begin
       tag[write_slot[move_pick]] <= move_channel;
       tag_channel[write_slot[move_pick]] <= move_channel_valid;
+      tag_slave[write_slot[move_pick]] <= landing_slave[move_pick];
     end
   end
 
-  // Kill state of a channel once this cycle's abort and start have reached the kill register
-  function automatic logic killed_next(channel_t channel, logic killed_now);
+  // Kill state of a channel once this cycle's abort, start and acknowledge have reached the marks
+  function automatic logic killed_next(channel_t channel, logic slave, logic killed_now);
     if (kill_set_valid && kill_set_channel == channel) return 1'b1;
     if (kill_clear_valid && kill_clear_channel == channel) return 1'b0;
+    if (slave && slave_clear_valid && slave_clear_channel == channel) return 1'b0;
     return killed_now;
   endfunction
 
   // Follow the kill state of every slot's channel, so that a head needs no channel lookup.
-  // Each bit equals kill[tag] of its slot at all times, which aborts and starts keep true.
+  // Each bit equals kill[tag], or slave_kill[tag] for a slave record, of its slot at all times,
+  // which aborts, starts and acknowledges keep true.
   for (genvar slot = 0; slot < Slots; slot++) begin : g_slot
     always_ff @(posedge clk) begin
       if (rst) begin
         slot_killed[slot] <= 1'b0;
       end else if (move_start && write_slot[move_pick] == slot_t'(slot)) begin
-        slot_killed[slot] <= move_channel_valid && killed_next(move_channel, kill[move_channel]);
+        slot_killed[slot] <= move_channel_valid
+            && killed_next(move_channel, landing_slave[move_pick], landing_marked[move_pick]);
       end else begin
-        slot_killed[slot] <= tag_channel[slot] && killed_next(tag[slot], slot_killed[slot]);
+        slot_killed[slot] <= tag_channel[slot]
+            && killed_next(tag[slot], tag_slave[slot], slot_killed[slot]);
       end
     end
   end
