@@ -23,12 +23,16 @@ the record taken is dropped with ``dropped`` asserted one cycle later, as for ev
 drives ``ready`` on every record interface with the same rule, and the other sources ignore it.
 
 A mover copies one landing register at a time into the source's region of the record buffer. The
-record buffer is one ``chp_ram_2p`` of 64-bit words that holds every region (32 records at the
-default depths) and the export buffer (16 beats), 272 words in two 2P 512x32 macros. The mover
-takes eight cycles for a record, picks the landing registers round robin, and moves a record only
-when its region has room. A landing register is therefore free again at most eight cycles after its
-region has room, and a record becomes visible to the arbiter when its move ends. Each region is a
-FIFO of its own.
+record buffer is one ``chp_ram_2p`` of 64-bit words that holds every region (50 records at the
+default depths) and the export buffer (16 beats), 416 words in two 2P 512x32 macros. The mover
+takes eight cycles for a record and moves a record only when its region has room. Each region is a
+FIFO of its own, and a record becomes visible to the arbiter when its move ends.
+
+The mover takes the landing register that must empty first. Each source has a spacing, the
+shortest time between two of its records, and a landing register must be free again by the end of
+its spacing. The mover counts down the spacing from each take and picks the full register with the
+least time left, the lowest source index on a tie. The sequencer's source waits for the others
+until its own spacing (64 cycles) has passed, because its record waits on its port at no cost.
 
 .. list-table::
    :header-rows: 1
@@ -74,19 +78,70 @@ FIFO of its own.
      - 4
      - 3
 
-The region depths are parameters of ``chp_dma``, and a source holds one record more in its landing
-register. A region must hold the longest burst of records its source produces faster than the DMA
-writes them (one record per nine cycles, or two per seventeen, while the AXI slave keeps up). A
-source must not present records closer than the mover can take them, 8 cycles for each source with
-a full landing register, or 56 cycles in the worst case. The sequencer's source waits for ``ready``
-and needs no spacing. The time base spaces its records 32 cycles
-apart and the IDU and loop engine produce at most one record per 32 and 64 cycles, so only a burst
-from every source at once can cost a record.
+Spacing of the sources
+~~~~~~~~~~~~~~~~~~~~~~
+
+The no-loss bound rests on these spacings, which the units keep:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Source
+     - Shortest spacing (cycles)
+     - Longest burst
+   * - Measurement records
+     - 32
+     - 48 records, one epoch
+   * - Time-base events
+     - 1,024 (time-mark edges, see the interface document)
+     - unbounded
+   * - Correlator-dump records
+     - 32
+     - unbounded (48 on one sample, more on short codes)
+   * - Loop records
+     - 64
+     - unbounded
+   * - Bit-stream records
+     - 100 (a decoder step)
+     - unbounded
+   * - Acquisition records
+     - 64
+     - 2 records a job
+   * - Sequencer event records
+     - held on ``ready``, counted as one record per 64 cycles
+     - 64 records in its queue
+
+No record is dropped while the AXI slave accepts every address and beat in the cycle it is
+offered, answers every burst within 64 cycles of its last beat and the rings have room, even with
+every source at the spacings above from any phase. Two figures carry the bound:
+
+* The mover meets every deadline. Treating every source as a stream of records at its spacing,
+  with its landing register due at the end of the spacing, the work due in any window of L cycles
+  is 8 cycles a record plus at most 7 cycles of a move already under way. Summed over the seven
+  sources this stays at or below L for every L from 32 cycles up (63 cycles due in the first 64,
+  127 in the first 128, 991 in the first 1,024), and the long-run load is
+  8 x (2/32 + 3/64 + 1/100 + 1/1,024) = 0.96 of the mover. The acquisition records count here as
+  an endless stream, which is pessimistic. A landing register therefore always empties in time
+  while its region has room.
+* No region fills. The write engine takes 9 cycles a record and 17 for two. With the sources at
+  their spacings, the records that arrive in any window of D cycles, less those written in it
+  (one per 9 cycles after a burst of up to 17 cycles already under way), reach at most 9 over all
+  sources together, at D = 65. Every region that can see a burst holds 10 records.
+
+The sequencer's share counts in both figures as one record per 64 cycles, because the arbiter
+serves its region only when no other region holds a record or when its region is full. Outside
+these conditions records are dropped and counted as before: a full ring, a slow slave, or a source
+faster than its spacing. Note that the bound does not cover the pair records of the dual-antenna
+build. A pair record leaves the integration unit 36 cycles after its dump and can follow the dump
+record of the next dump by one cycle, which the single landing register of the dump source cannot
+take, so one of the two is dropped and counted.
 
 Arbitration
 -----------
 
-Sources with a queued record are served round robin, starting after the source served last. The DMA
+Sources with a queued record are served round robin, starting after the source served last. The
+sequencer's source joins the round only when no other source has a record queued or its own FIFO
+is full. The DMA
 takes the record at the head of the chosen FIFO and looks up its ring in ``DMA_RING_MAP``. If the ring is
 not running (disabled or stopped by an error) or has no free slot, the record is discarded and counted in
 that ring's ``RING_DROPS``. Otherwise it is written to the ring's next slot. When the source has a second
@@ -284,6 +339,15 @@ and acquisition records belong to no channel and are kept. A sequencer-event rec
 kept and written whatever the marks, before and after it arrives. A record that was chosen for a
 burst before the abort is still written. The mark stays until a switch of the channel with
 ``started`` set, which the register file sends only once the abort is complete.
+
+A paired slave never reports a switch, and its dump and measurement records carry its master's
+generation and task number, with the slave bit in bit 0 of ``flags``. A record with that bit set
+is therefore discarded for its channel's mark only until the DMA acknowledges the channel's abort.
+After the acknowledge the slave's records are written again, whether the abort was the one that
+paired the slave or an abort of the slave alone while its master runs. The records of the slave
+that were held at its abort are discarded, because the acknowledge waits for them. Records without
+the slave bit (for example those of the channel's own task before it was paired) stay discarded
+until the channel starts again.
 
 Aborts are acknowledged in arrival order, in batches. When an abort reaches the head of the queue,
 the DMA counts the records held in each region and in the mover, and it waits until that many
@@ -488,8 +552,8 @@ hold multiplexer, and the mover selects one of 56 beats of 64 bits from them. Th
 up to 48 channel numbers in arrival order in flops.
 
 The record buffer RAM also holds the export buffer, so the 16 export beats take no flops, and one
-read port and one beat path feed the write channel for records and exports alike. The buffer grows
-from 256 to 272 words for this, which takes two 2P 512x32 macros instead of two 256x32 ones.
+read port and one beat path feed the write channel for records and exports alike. The buffer holds
+416 words, 400 for the regions and 16 for the export, in two 2P 512x32 macros.
 
 Three parts of the logic are shared rather than repeated:
 
@@ -622,5 +686,10 @@ response was injected or a soft reset cut the transfer short. The tests run unde
      - aborts and exports with a soft reset in the middle
    * - ``dma_unit_abort_burst``
      - an abort every 25 cycles on average, every acknowledge within 4,092 cycles
+   * - ``dma_unit_rates``
+     - every source at its shortest spacing from a random phase, ten rounds, the sequencer's source
+       held with records queued, the slave ready in every cycle, no record dropped
+   * - ``dma_unit_rates_slow``
+     - the same rounds with the slave ready in 10 to 15 % of cycles, every drop in its counter
 
 A read index of ``RING_SIZE`` or more is not exercised by these tests.

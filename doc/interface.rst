@@ -73,7 +73,8 @@ synchronizers.
    * - ``time_mark``
      - in
      - 1
-     - Asynchronous time-mark input; an edge captures receiver time
+     - Asynchronous time-mark input; an edge captures receiver time. Captured edges must be at
+       least 1,024 cycles apart, or their event records can be dropped (counted)
    * - ``irq``
      - out
      - 1
