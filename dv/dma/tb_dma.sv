@@ -1,8 +1,12 @@
 // Record DMA testbench
 
-module tb_dma;
+module tb_dma
   import chp_pkg::*;
   import chp_regs_pkg::*;
+#(
+    // The dump source also sends pair records, as in the dual-antenna build
+    parameter bit PairRecords = 1'b0
+);
 
   localparam int unsigned NumSources = DmaSources;
   localparam int unsigned NumRings = DmaRings;
@@ -102,7 +106,9 @@ module tb_dma;
   logic [2:0] m_axi_arprot;
   logic m_axi_rready;
 
-  chp_dma dut (
+  chp_dma #(
+      .PairRecords(PairRecords)
+  ) dut (
       .clk(clk),
       .rst(rst),
       .measurement_records(sources[DmaSourceMeasurement]),
@@ -388,19 +394,46 @@ module tb_dma;
   bit flood = 1'b0;
 
   // Paced rounds: each source at its shortest spacing from a phase of its own, the sequencer's
-  // source with a whole sweep held on its port
+  // source with a whole sweep queued behind its port. With pair records, 24 consecutive dump
+  // records of a round are each followed by a pair record 31 cycles later, one cycle before the
+  // next dump record.
   localparam int unsigned PacedSpacing[NumSources] = '{32, 1024, 32, 64, 100, 64, 1};
-  localparam int unsigned PacedCount[NumSources] = '{48, 3, 48, 48, 30, 2, 150};
+  localparam int unsigned PacedCount[NumSources] = '{48, 3, 48, 48, 30, 2, 48};
+  localparam int unsigned PairDelay = 31;
+  localparam int unsigned PairBurst = 24;
+  // Longest wait of a held record while every source keeps its spacing (DMA document)
+  localparam int unsigned HeldWaitLimit = 257;
   bit paced = 1'b0;
   longint unsigned paced_start[NumSources];
+  int unsigned paced_held_left = 0;
+  int unsigned paced_pair_first = 0;
   int unsigned paced_drops = 0;
+  int unsigned paced_pairs = 0;
+  longint unsigned held_take_last = 0;
+  int unsigned held_wait_longest = 0;
 
   function automatic bit paced_due(int unsigned s);
     longint unsigned offset;
     if (!paced || cycle < paced_start[s]) return 1'b0;
+    if (s == DmaSourceSeqEvent) return paced_held_left != 0;
     offset = cycle - paced_start[s];
     return offset % PacedSpacing[s] == 0 && offset / PacedSpacing[s] < PacedCount[s];
   endfunction
+
+  function automatic bit paced_pair_due();
+    longint unsigned offset;
+    if (!PairRecords || !paced || cycle < paced_start[DmaSourceDump] + PairDelay) return 1'b0;
+    offset = cycle - paced_start[DmaSourceDump] - PairDelay;
+    return offset % PacedSpacing[DmaSourceDump] == 0
+        && offset / PacedSpacing[DmaSourceDump] >= paced_pair_first
+        && offset / PacedSpacing[DmaSourceDump] < paced_pair_first + PairBurst;
+  endfunction
+
+  // Directed records, one a source at a time
+  bit directed_pending[NumSources];
+  channel_t directed_channel[NumSources];
+  bit directed_slave[NumSources];
+  longint unsigned directed_id[NumSources];
   // A drop report reaches the testbench two edges after the record was driven
   longint unsigned sent_id_history[NumSources][2];
   bit sent_valid_history[NumSources][2];
@@ -441,6 +474,12 @@ module tb_dma;
       end
       held_taken = !rst && sources[s].valid && sources[s].ready;
       held_taken_id = held_id;
+      if (Held && held_taken && paced) begin
+        if (held_take_last != 0 && int'(cycle - held_take_last) > held_wait_longest) begin
+          held_wait_longest = int'(cycle - held_take_last);
+        end
+        held_take_last = paced_held_left != 0 ? cycle : 0;
+      end
       holding = Held && !rst && sources[s].valid && !sources[s].ready;
 
       sent_id_history[s][1] = sent_id_history[s][0];
@@ -448,27 +487,48 @@ module tb_dma;
       sent_valid_history[s][0] = 1'b0;
       if (holding) begin
         // Keep the record until the DMA takes it
-      end else if (paced_due(s) || (traffic_on || flood) && (flood || burst_left != 0 || $urandom_range(
+      end else if (directed_pending[s] || paced_due(s) || s == DmaSourceDump && paced_pair_due()
+                   || (traffic_on || flood) && (flood || burst_left != 0 || $urandom_range(
               999
           ) < source_permille)) begin
         record_t record;
         sent_t   entry;
-        if (burst_left == 0 && !flood && $urandom_range(9) == 0) begin
+        bit      pair;
+        if (directed_pending[s] || paced_due(s) || s == DmaSourceDump && paced_pair_due()) begin
+          // Paced and directed records leave the random bursts alone
+        end else if (burst_left == 0 && !flood && $urandom_range(9) == 0) begin
           burst_left = $urandom_range(12);
         end else if (burst_left != 0) begin
           burst_left--;
         end
-        record.header.record_type = SourceTypes[s];
+        if (Held && paced_due(s)) paced_held_left--;
+
+        // Make a pair record now and then on the dump source, with nothing past its first two
+        // payload words, and keep its number there
+        pair = PairRecords && s == DmaSourceDump && !directed_pending[s]
+            && (paced_pair_due() || !paced_due(s) && $urandom_range(2) == 0);
+        if (pair && paced) paced_pairs++;
+        record.header.record_type = pair ? RecordPair : SourceTypes[s];
         record.header.channel = 8'($urandom_range(47));
         record.header.generation = 8'($urandom);
         record.header.task_num = 8'($urandom);
         record.header.sequence_num = 16'(next_id);
-        record.header.flags = 16'($urandom);
+        record.header.flags = pair ? 16'd0 : 16'($urandom);
+        if (directed_pending[s]) begin
+          record.header.channel = 8'(directed_channel[s]);
+          record.header.flags[0] = directed_slave[s];
+          directed_id[s] = next_id;
+          directed_pending[s] = 1'b0;
+        end
         record.time_stamp = {$urandom, $urandom};
         for (int unsigned w = 0; w < 5; w++) begin
           record.payload[w] = {$urandom, $urandom};
         end
         record.payload[5] = IdMarker | 64'(next_id);
+        if (pair) begin
+          record.payload[1] = IdMarker | 64'(next_id);
+          for (int unsigned w = 2; w < 6; w++) record.payload[w] = '0;
+        end
         entry.record = record;
         entry.source = s;
         entry.sent_cycle = cycle;
@@ -483,6 +543,16 @@ module tb_dma;
         sources[s].record <= record;
       end else begin
         sources[s].valid <= 1'b0;
+      end
+    end
+  end
+
+  // Keep the highest fill of every region
+  int unsigned region_fill_most[NumSources];
+  always @(posedge clk) begin
+    for (int unsigned s = 0; s < NumSources; s++) begin
+      if (!rst && int'(dut.records.count[s]) > region_fill_most[s]) begin
+        region_fill_most[s] = int'(dut.records.count[s]);
       end
     end
   end
@@ -619,6 +689,10 @@ module tb_dma;
   int unsigned aborts_acknowledged = 0;
   int unsigned max_abort_wait = 0;
   longint unsigned abort_sent_cycle[MaxChannels];
+  bit random_starts = 1'b1;
+  bit directed_abort = 1'b0;
+  bit directed_start = 1'b0;
+  channel_t directed_control_channel;
 
   initial begin
     ctrl.switch_valid  = 1'b0;
@@ -655,13 +729,28 @@ module tb_dma;
 
     event_word = switch_t'($urandom);
     event_word.channel = channel_t'($urandom_range(47));
-    if (abort_pending[event_word.channel] || !aborts) event_word.started = 1'b0;
+    if (abort_pending[event_word.channel] || !aborts || !random_starts) event_word.started = 1'b0;
     ctrl.switch_valid <= $urandom_range(99) < 3;
+    if (directed_start && !rst) begin
+      event_word.channel = directed_control_channel;
+      event_word.started = 1'b1;
+      ctrl.switch_valid <= 1'b1;
+      directed_start = 1'b0;
+    end
     ctrl.switch_event <= event_word;
 
     channel = channel_t'($urandom_range(47));
-    if (aborts && !aborts_held && !rst && $urandom_range(999) < abort_permille && !abort_pending[channel]
-        && !(ctrl.switch_valid && ctrl.switch_event.channel == channel)) begin
+    if (directed_abort && !rst) begin
+      channel = directed_control_channel;
+      directed_abort = 1'b0;
+      abort_pending[channel] = 1'b1;
+      abort_sent_cycle[channel] = cycle;
+      abort_cycles[channel].push_back(cycle);
+      aborts_sent++;
+      ctrl.abort_valid <= 1'b1;
+      ctrl.abort_channel <= channel;
+    end else if (aborts && !aborts_held && !rst && $urandom_range(999) < abort_permille
+        && !abort_pending[channel] && !(ctrl.switch_valid && ctrl.switch_event.channel == channel)) begin
       abort_pending[channel] = 1'b1;
       abort_sent_cycle[channel] = cycle;
       abort_cycles[channel].push_back(cycle);
@@ -795,6 +884,7 @@ module tb_dma;
     record_t record;
     logic [39:0] address;
     longint unsigned id;
+    logic [63:0] id_word;
     address = ring_base[ring] + 40'(64 * slot);
     for (int unsigned w = 0; w < RecordWords; w++) begin
       longint unsigned key;
@@ -806,11 +896,13 @@ module tb_dma;
       record[64*w+:64] = memory[key];
       memory.delete(key);
     end
-    if ((record.payload[5] & ~64'hFFFF_FFFF_FFFF) != IdMarker) begin
+    // A pair record keeps its number in its second payload word
+    id_word = record.header.record_type == RecordPair ? record.payload[1] : record.payload[5];
+    if ((id_word & ~64'hFFFF_FFFF_FFFF) != IdMarker) begin
       fail($sformatf("ring %0d slot %0d holds no record", ring, slot));
       return;
     end
-    id = longint'(record.payload[5] & 64'hFFFF_FFFF_FFFF);
+    id = longint'(id_word & 64'hFFFF_FFFF_FFFF);
     if (!sent.exists(id)) begin
       fail($sformatf("ring %0d slot %0d holds unknown record %0d", ring, slot, id));
       return;
@@ -1125,6 +1217,158 @@ module tb_dma;
     end
   endtask
 
+  // Send one directed record and return its number
+  task automatic send_directed(int unsigned s, channel_t channel, bit slave, output longint unsigned id);
+    directed_channel[s] = channel;
+    directed_slave[s] = slave;
+    directed_pending[s] = 1'b1;
+    wait (!directed_pending[s]);
+    id = directed_id[s];
+    // Leave the mover time to empty the landing register
+    repeat (20) @(posedge clk);
+    if (sent[id].dropped) fail($sformatf("directed record %0d dropped at its landing register", id));
+  endtask
+
+  // Send an abort or a start of a channel as the register file does, and wait for its answer
+  task automatic send_abort(channel_t channel);
+    directed_control_channel = channel;
+    directed_abort = 1'b1;
+    wait (!directed_abort);
+    @(posedge clk);
+    $display("%0d: abort of channel %0d sent", cycle, channel);
+  endtask
+
+  task automatic wait_abort_ack(channel_t channel);
+    wait (!abort_pending[channel]);
+    $display("%0d: abort of channel %0d acknowledged", cycle, channel);
+  endtask
+
+  task automatic send_start(channel_t channel);
+    directed_control_channel = channel;
+    directed_start = 1'b1;
+    wait (!directed_start);
+    repeat (2) @(posedge clk);
+    $display("%0d: start of channel %0d sent", cycle, channel);
+  endtask
+
+  // Paired slave records: a pairing abort, then an abort of the slave alone, with records held at
+  // each abort, sent while it waits and sent after its acknowledge, then a start of the channel
+  longint unsigned slave_kept[$];
+  longint unsigned slave_discarded[$];
+
+  // Stop the write channel behind one record of another channel, so that the records sent next
+  // stay queued in the DMA
+  task automatic hold_writes(channel_t other);
+    longint unsigned id;
+    aw_ready_percent = 0;
+    w_ready_percent = 0;
+    send_directed(DmaSourceLoop, other, 1'b0, id);
+    slave_kept.push_back(id);
+    repeat (30) @(posedge clk);
+  endtask
+
+  task automatic release_writes();
+    aw_ready_percent = 100;
+    w_ready_percent = 100;
+  endtask
+
+  task automatic run_slave_rule();
+    localparam channel_t Slave = 5;
+    localparam channel_t Other = 7;
+    longint unsigned id;
+    int unsigned aw_ready_saved;
+    int unsigned w_ready_saved;
+    aw_ready_saved = aw_ready_percent;
+    w_ready_saved = w_ready_percent;
+    irq_mark = interrupts;
+    write_register(DmaIrqStatus, 32'h0F);
+    service_on = 1'b1;
+
+    // Hold records in the DMA over the pairing abort
+    hold_writes(Other);
+    send_directed(DmaSourceDump, Slave, 1'b1, id);
+    slave_discarded.push_back(id);
+    send_directed(DmaSourceMeasurement, Slave, 1'b1, id);
+    slave_discarded.push_back(id);
+    send_directed(DmaSourceDump, Slave, 1'b0, id);
+    slave_discarded.push_back(id);
+    send_directed(DmaSourceLoop, Slave, 1'b0, id);
+    slave_discarded.push_back(id);
+    send_directed(DmaSourceDump, Other, 1'b1, id);
+    slave_kept.push_back(id);
+    repeat (40) @(posedge clk);
+    send_abort(Slave);
+
+    // Slave records sent while the abort waits are discarded too
+    send_directed(DmaSourceMeasurement, Slave, 1'b1, id);
+    slave_discarded.push_back(id);
+    repeat (20) @(posedge clk);
+    release_writes();
+    wait_abort_ack(Slave);
+
+    // After the acknowledge only the slave records are written
+    repeat (4) @(posedge clk);
+    send_directed(DmaSourceDump, Slave, 1'b1, id);
+    slave_kept.push_back(id);
+    send_directed(DmaSourceMeasurement, Slave, 1'b1, id);
+    slave_kept.push_back(id);
+    send_directed(DmaSourceDump, Slave, 1'b0, id);
+    slave_discarded.push_back(id);
+    send_directed(DmaSourceMeasurement, Slave, 1'b0, id);
+    slave_discarded.push_back(id);
+    repeat (300) @(posedge clk);
+
+    // Abort the slave alone while its master runs, with a slave record held
+    hold_writes(Other);
+    send_directed(DmaSourceDump, Slave, 1'b1, id);
+    slave_discarded.push_back(id);
+    repeat (40) @(posedge clk);
+    send_abort(Slave);
+    repeat (20) @(posedge clk);
+    release_writes();
+    wait_abort_ack(Slave);
+    repeat (4) @(posedge clk);
+    send_directed(DmaSourceDump, Slave, 1'b1, id);
+    slave_kept.push_back(id);
+    send_directed(DmaSourceMeasurement, Slave, 1'b1, id);
+    slave_kept.push_back(id);
+    send_directed(DmaSourceDump, Slave, 1'b0, id);
+    slave_discarded.push_back(id);
+    repeat (300) @(posedge clk);
+
+    // A start of the channel keeps every record again
+    send_start(Slave);
+    send_directed(DmaSourceDump, Slave, 1'b0, id);
+    slave_kept.push_back(id);
+    send_directed(DmaSourceMeasurement, Slave, 1'b1, id);
+    slave_kept.push_back(id);
+    send_directed(DmaSourceLoop, Slave, 1'b0, id);
+    slave_kept.push_back(id);
+    repeat (300) @(posedge clk);
+    aw_ready_percent = aw_ready_saved;
+    w_ready_percent = w_ready_saved;
+  endtask
+
+  // Check the directed records of the slave rule once the rings are read
+  task automatic check_slave_rule();
+    foreach (slave_kept[k]) begin
+      if (!sent[slave_kept[k]].received) begin
+        fail($sformatf("record %0d (channel %0d, slave bit %0d) was discarded", slave_kept[k],
+                       sent[slave_kept[k]].record.header.channel,
+                       sent[slave_kept[k]].record.header.flags[0]));
+      end
+    end
+    foreach (slave_discarded[k]) begin
+      if (sent[slave_discarded[k]].received) begin
+        fail($sformatf("record %0d (channel %0d, slave bit %0d) was written", slave_discarded[k],
+                       sent[slave_discarded[k]].record.header.channel,
+                       sent[slave_discarded[k]].record.header.flags[0]));
+      end
+    end
+    $display("%0d: slave rule: %0d records kept and %0d discarded as expected", cycle,
+             slave_kept.size(), slave_discarded.size());
+  endtask
+
   // Send paced rounds while the rings are serviced
   task automatic run_paced(int unsigned rounds);
     int unsigned drops_before;
@@ -1136,12 +1380,16 @@ module tb_dma;
       for (int unsigned s = 0; s < NumSources; s++) begin
         paced_start[s] = cycle + 2 + longint'($urandom_range(PacedSpacing[s] - 1));
       end
+      paced_held_left = PacedCount[DmaSourceSeqEvent];
+      paced_pair_first = $urandom_range(PacedCount[DmaSourceDump] - PairBurst);
+      held_take_last = 0;
       paced = 1'b1;
       repeat (3500) @(posedge clk);
       paced = 1'b0;
       paced_drops = dropped_seen.sum() - drops_before;
-      $display("%0d: round %0d, %0d records sent, %0d received, %0d dropped at the FIFOs", cycle,
-               round, next_id, received_count, paced_drops);
+      $display("%0d: round %0d, %0d records sent, %0d received, %0d dropped at the FIFOs, %0d pair records, longest wait of a held record %0d cycles, highest region fills %p",
+               cycle, round, next_id, received_count, paced_drops, paced_pairs, held_wait_longest,
+               region_fill_most);
     end
   endtask
 
@@ -1441,6 +1689,17 @@ module tb_dma;
       flood = 1'b0;
     end else if (test_name == "dma_rates") begin
       run_paced(traffic_cycles / 3500);
+    end else if (test_name == "dma_slave") begin
+      // Count the discarded records as with aborts, but send no random abort or start
+      aborts = 1'b1;
+      aborts_held = 1'b1;
+      random_starts = 1'b0;
+      run_slave_rule();
+      drain();
+      check_slave_rule();
+      check_accounting("after the slave records");
+      new_phase();
+      run_traffic(traffic_cycles);
     end else if (remap) begin
       run_traffic(traffic_cycles / 2);
       drain();
@@ -1490,6 +1749,11 @@ module tb_dma;
       if (!$test$plusargs("no_drops") && paced_drops == 0) begin
         fail("no record dropped under a slow slave");
       end
+      if ($test$plusargs("no_drops") && held_wait_longest > HeldWaitLimit) begin
+        fail($sformatf("a held record waited %0d cycles, limit %0d", held_wait_longest,
+                       HeldWaitLimit));
+      end
+      if (PairRecords && paced_pairs == 0) fail("no pair record sent");
     end
     if (irq_mask == '0 && interrupts != 0) begin
       fail($sformatf("%0d interrupts with every cause masked", interrupts));
@@ -1499,7 +1763,10 @@ module tb_dma;
     end else if (test_name != "dma_ring_full" && max_outstanding < 2) begin
       fail("never two bursts outstanding");
     end
-    if (test_name != "dma_ring_full" && test_name != "dma_saturation" && bursts_two_records == 0) begin
+    // With the slave taking every beat the paced rounds leave the writer ahead of the mover, so no
+    // region holds two records. The slow rounds reach such bursts.
+    if (test_name != "dma_ring_full" && test_name != "dma_saturation" && bursts_two_records == 0
+        && !(test_name == "dma_rates" && $test$plusargs("no_drops"))) begin
       fail("no burst of two records");
     end
     $display("%0d: %0d records sent, %0d received, %0d interrupts, %0d bursts", cycle, next_id,

@@ -7,11 +7,15 @@ module chp_dma
     parameter int unsigned MeasurementDepth = 10,
     parameter int unsigned EventDepth = 4,
     parameter int unsigned DumpDepth = 10,
+    // Depth of the dump region when pair records share it
+    parameter int unsigned DumpPairDepth = 16,
     parameter int unsigned LoopDepth = 10,
     parameter int unsigned BitStreamDepth = 10,
     parameter int unsigned AcquisitionDepth = 2,
     parameter int unsigned SeqEventDepth = 4,
-    parameter int unsigned MaxOutstanding = 8
+    parameter int unsigned MaxOutstanding = 8,
+    // The integration unit sends pair records among its dump records (dual-antenna build)
+    parameter bit PairRecords = 1'b0
 ) (
     input logic clk,
     input logic rst,
@@ -93,15 +97,18 @@ module chp_dma
   localparam int unsigned Depths[DmaSources] = '{
       MeasurementDepth,
       EventDepth,
-      DumpDepth,
+      PairRecords ? DumpPairDepth : DumpDepth,
       LoopDepth,
       BitStreamDepth,
       AcquisitionDepth,
       SeqEventDepth
   };
 
-  // Shortest spacing of each source's records in cycles, in source order
+  // Shortest spacing of each source's records in cycles, in source order. A pair record can follow
+  // a dump record by one cycle, so the dump source then gets a second landing register and its
+  // spacing counts from the record before last.
   localparam int unsigned Spacings[DmaSources] = '{32, 1024, 32, 64, 100, 64, 64};
+  localparam logic [DmaSources-1:0] PairSources = PairRecords ? DmaSources'(1) << DmaSourceDump : '0;
 
   typedef logic [IndexWidth-1:0] ring_index_t;
   typedef logic [CounterWidth-1:0] counter_t;
@@ -276,6 +283,8 @@ module chp_dma
       .HeldSources(HeldSources),
       .SlaveSources(SlaveSources),
       .Spacings(Spacings),
+      .TwoLandingSources(PairSources),
+      .PairSources(PairSources),
       .OccupancyWidth(OccupancyWidth),
       .ExportDepth(ExportDepth)
   ) records (

@@ -286,7 +286,9 @@ module chp_core
       .csr(acq_csr)
   );
 
-  chp_dma dma (
+  chp_dma #(
+      .PairRecords(NumAntennas == 2)
+  ) dma (
       .clk(clk),
       .rst(rst),
       .measurement_records(measurement_records),
