@@ -6,6 +6,7 @@ rtl/common/chp_reset_sync_checker.sv
 rtl/common/chp_abort_tag_checker.sv
 rtl/dma/chp_dma_checker.sv
 rtl/dma/chp_dma_abort_checker.sv
+rtl/dma/chp_dma_records_checker.sv
 rtl/fec/chp_fec_checker.sv
 rtl/regs/chp_regs_checker.sv
 rtl/timebase/chp_timebase_checker.sv

@@ -13,4 +13,5 @@ rtl/common/chp_fifo_checker.sv
 rtl/common/chp_abort_tag_checker.sv
 rtl/dma/chp_dma_checker.sv
 rtl/dma/chp_dma_abort_checker.sv
+rtl/dma/chp_dma_records_checker.sv
 dv/dma/tb_dma.sv

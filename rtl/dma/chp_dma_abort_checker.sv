@@ -19,8 +19,14 @@ module chp_dma_abort_checker
 
     input logic     switch_valid,
     input switch_t  switch_event,
+    input logic     abort_valid,
+    input channel_t abort_channel,
     input logic     abort_ack_valid,
     input channel_t abort_ack_channel,
+
+    // Channels whose records, and whose slave records, are discarded
+    input logic [MaxChannels-1:0] kill,
+    input logic [MaxChannels-1:0] slave_kill,
 
     // Bursts in decision order, record reads of the burst engine and write responses
     input logic                   decide_issue,
@@ -103,6 +109,55 @@ module chp_dma_abort_checker
     end
   end
 
+  // Keep the channels with an abort waiting for its acknowledge, as they stood at the decision of
+  // the burst being read. A burst decided before an abort is still written.
+  channel_mask_t waiting;
+  channel_mask_t waiting_at_decision;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      waiting <= '0;
+    end else begin
+      for (int unsigned c = 0; c < MaxChannels; c++) begin
+        if (abort_valid && abort_channel == channel_t'(c)) waiting[c] <= 1'b1;
+        if (abort_ack_valid && abort_ack_channel == channel_t'(c)) waiting[c] <= 1'b0;
+      end
+    end
+  end
+
+  // The marks follow the acknowledge in the cycle it is given
+  always_ff @(posedge clk) begin
+    if (decide_issue) begin
+      waiting_at_decision <= waiting & ~(channel_mask_t'(abort_ack_valid) << abort_ack_channel);
+    end
+  end
+
+  // Check the paired slave's records: discarded while the channel's abort waits, and marked only
+  // where the channel is
+  a_slave_discarded :
+  assert property (@(posedge clk) disable iff (local_rst || resetting)
+    header_due && slave_sources[header_source] && header.flags[0] && channel_sources[header_source]
+    && 32'(header.channel) < MaxChannels |-> !waiting_at_decision[channel_t'(header.channel)])
+  else $error("%m: slave record of channel %0d written while its abort waits", header.channel);
+
+  a_slave_mark_within_mark :
+  assert property (@(posedge clk) disable iff (rst) (slave_kill & ~kill) == '0)
+  else $error("%m: slave records discarded for a channel without a mark");
+
+  for (genvar c = 0; c < MaxChannels; c++) begin : g_channel
+    a_slave_mark_at_abort :
+    assert property (@(posedge clk) disable iff (rst)
+      abort_valid && abort_channel == channel_t'(c) |=> slave_kill[c])
+    else $error("%m: abort of channel %0d left its slave records", c);
+
+    a_slave_release :
+    assert property (@(posedge clk) disable iff (rst)
+      $past(slave_kill[c]) && !slave_kill[c]
+      |-> abort_ack_valid && abort_ack_channel == channel_t'(c)
+          || $past(switch_valid && switch_event.started && switch_event.channel == channel_t'(c)))
+    else $error("%m: slave records of channel %0d kept before its acknowledge or start", c);
+  end
+
   logic unused_fields;
   assign unused_fields = ^{header.record_type, header.generation, header.sequence_num, header.flags};
 
@@ -156,6 +211,10 @@ bind chp_dma chp_dma_abort_checker #(
     .slave_sources(SlaveSources),
     .switch_valid(ctrl.switch_valid),
     .switch_event(ctrl.switch_event),
+    .abort_valid(ctrl.abort_valid),
+    .abort_channel(ctrl.abort_channel),
+    .kill(kill),
+    .slave_kill(slave_kill),
     .abort_ack_valid(ctrl.abort_ack_valid),
     .abort_ack_channel(ctrl.abort_ack_channel),
     .decide_issue(decide_issue),
