@@ -332,8 +332,8 @@ bit 1 named channel, bit 2 refined and bit 3 sequencer request (``from_request``
      - Refine below and above powers
      - ``AcqCycles`` in bits 31 to 0
 
-Part 1 follows part 0 64 cycles later, because the DMA frees a source's landing register within 56
-cycles (see the DMA document). A record the DMA drops sets ``AcqErrorRecordDrop``.
+Part 1 follows part 0 64 cycles later, the spacing that the DMA gives the acquisition source (see
+the DMA document, Spacing of the sources). A record the DMA drops sets ``AcqErrorRecordDrop``.
 
 Errors and soft reset
 ~~~~~~~~~~~~~~~~~~~~~

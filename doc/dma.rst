@@ -24,15 +24,34 @@ drives ``ready`` on every record interface with the same rule, and the other sou
 
 A mover copies one landing register at a time into the source's region of the record buffer. The
 record buffer is one ``chp_ram_2p`` of 64-bit words that holds every region (50 records at the
-default depths) and the export buffer (16 beats), 416 words in two 2P 512x32 macros. The mover
-takes eight cycles for a record and moves a record only when its region has room. Each region is a
-FIFO of its own, and a record becomes visible to the arbiter when its move ends.
+default depths, 56 in the dual-antenna build) and the export buffer (16 beats), 416 words (464 in
+the dual-antenna build) in two 2P 512x32 macros. The mover takes eight cycles for a record and
+moves a record only when its region has room. Each region is a FIFO of its own, and a record
+becomes visible to the arbiter when its move ends.
 
-The mover takes the landing register that must empty first. Each source has a spacing, the
-shortest time between two of its records, and a landing register must be free again by the end of
-its spacing. The mover counts down the spacing from each take and picks the full register with the
-least time left, the lowest source index on a tie. The sequencer's source waits for the others
-until its own spacing (64 cycles) has passed, because its record waits on its port at no cost.
+In the dual-antenna build the integration unit sends its pair records on the dump port, and a pair
+record can follow a dump record by one cycle. The dump source there has a second landing register
+behind the first, and a record is dropped only when both are full. A pair record is moved in four
+cycles, because beats 4 to 7 of a pair record are zero by its format (tracking document, Records).
+The DMA writes them to memory as zeros without reading the buffer.
+
+The mover picks the next landing register in three steps:
+
+1. Each source has a spacing, the shortest time between two of its records (with two landing
+   registers, between a record and the one after next). A landing register is due to be empty when
+   its source's spacing has passed since its record came, and the mover counts this time down for
+   each register. A record that comes before the spacing since its source's last record (or the one
+   before, with two landing registers) has passed, whether taken or dropped, is late at once.
+2. Late registers are moved first, round robin, starting after the source moved last. While any
+   other register is late, the sequencer's source takes part in this round too. So a flood far
+   above the spacings gives every source the same share of the mover.
+3. Otherwise the register with the least time left is moved, the lowest source index on a tie. The
+   sequencer's source becomes due 64 cycles after its last take, with 192 cycles left from then.
+   Before that it is moved only while the DMA holds no other record, because its record waits on
+   its port at no cost.
+
+A source's next landing register, in the dual-antenna build the second one, can be picked in the
+last cycle of the move before it.
 
 .. list-table::
    :header-rows: 1
@@ -45,7 +64,7 @@ until its own spacing (64 cycles) has passed, because its record waits on its po
    * - Measurement records (time base)
      - 0
      - ``measurement_records``
-     - 8
+     - 10
      - 0
    * - Time base events
      - 1
@@ -55,17 +74,17 @@ until its own spacing (64 cycles) has passed, because its record waits on its po
    * - Correlator-dump and pair records (IDU)
      - 2
      - ``dump_records``
-     - 8
+     - 10 (16 in the dual-antenna build)
      - 1
    * - Loop records
      - 3
      - ``loop_records``
-     - 4
+     - 10
      - 2
    * - Bit-stream records (FEC)
      - 4
      - ``bit_stream_records``
-     - 2
+     - 10
      - 3
    * - Acquisition records (acquisition engine)
      - 5
@@ -81,7 +100,7 @@ until its own spacing (64 cycles) has passed, because its record waits on its po
 Spacing of the sources
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The no-loss bound rests on these spacings, which the units keep:
+The no-loss bound rests on these spacings and bursts, which the units keep:
 
 .. list-table::
    :header-rows: 1
@@ -91,13 +110,16 @@ The no-loss bound rests on these spacings, which the units keep:
      - Longest burst
    * - Measurement records
      - 32
-     - 48 records, one epoch
+     - 48 records, one epoch (epochs at most 100 Hz)
    * - Time-base events
      - 1,024 (time-mark edges, see the interface document)
      - unbounded
    * - Correlator-dump records
      - 32
-     - unbounded (48 on one sample, more on short codes)
+     - unbounded (48 channels on short codes dump continuously)
+   * - Pair records (dual-antenna build)
+     - one cycle after a dump record, 32 from a dump or pair record to the one after next
+     - 24 in a row, and at most (n + 24) / 2 pair records in n dumps
    * - Loop records
      - 64
      - unbounded
@@ -106,35 +128,60 @@ The no-loss bound rests on these spacings, which the units keep:
      - unbounded
    * - Acquisition records
      - 64
-     - 2 records a job
+     - 2 records a job, jobs at least 131,072 cycles apart (acquisition document, Pass schedule
+       and time)
    * - Sequencer event records
-     - held on ``ready``, counted as one record per 64 cycles
+     - held on ``ready``, due 64 cycles after the last take with 192 cycles left
      - 64 records in its queue
 
 No record is dropped while the AXI slave accepts every address and beat in the cycle it is
 offered, answers every burst within 64 cycles of its last beat and the rings have room, even with
-every source at the spacings above from any phase. Two figures carry the bound:
+every source at the spacings above from any phase. Two figures carry the bound.
 
-* The mover meets every deadline. Treating every source as a stream of records at its spacing,
-  with its landing register due at the end of the spacing, the work due in any window of L cycles
-  is 8 cycles a record plus at most 7 cycles of a move already under way. Summed over the seven
-  sources this stays at or below L for every L from 32 cycles up (63 cycles due in the first 64,
-  127 in the first 128, 991 in the first 1,024), and the long-run load is
-  8 x (2/32 + 3/64 + 1/100 + 1/1,024) = 0.96 of the mover. The acquisition records count here as
-  an endless stream, which is pessimistic. A landing register therefore always empties in time
-  while its region has room.
-* No region fills. The write engine takes 9 cycles a record and 17 for two. With the sources at
-  their spacings, the records that arrive in any window of D cycles, less those written in it
-  (one per 9 cycles after a burst of up to 17 cycles already under way), reach at most 9 over all
-  sources together, at D = 65. Every region that can see a burst holds 10 records.
+The mover meets every deadline. A record must have left its landing register by the time the next
+record of its source can come (with two landing registers, the one after next). In any window of L
+cycles, the moves due in it, 8 cycles a record and 4 a pair record, plus 8 cycles of a move decided
+just before the window, must fit in L. The time-base events count with 256 cycles left, because
+the countdowns are 8 bits wide, and the sequencer counts as a record due 64 cycles after the last
+one with 192 cycles left. Worked out cycle by cycle for every L from 32 to 8,000 cycles:
 
-The sequencer's share counts in both figures as one record per 64 cycles, because the arbiter
-serves its region only when no other region holds a record or when its region is full. Outside
-these conditions records are dropped and counted as before: a full ring, a slow slave, or a source
-faster than its spacing. Note that the bound does not cover the pair records of the dual-antenna
-build. A pair record leaves the integration unit 36 cycles after its dump and can follow the dump
-record of the next dump by one cycle, which the single landing register of the dump source cannot
-take, so one of the two is dropped and counted.
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Cycles due in the first 32, 64, 128, 256 and 1,024 cycles
+     - Least margin
+     - Long-run load of the mover
+   * - Single-antenna
+     - 24, 56, 112, 240, 976
+     - 8 cycles, at L = 32
+     - 8 x (2/32 + 3/64 + 1/100 + 1/1,024) = 0.96
+   * - Dual-antenna
+     - 24, 60, 124, 252, 984
+     - 1 cycle, at L = 65
+     - 0.96 - 8/64 + 4/64 = 0.90
+
+The single-antenna figures hold with the measurement and acquisition records as endless streams.
+The dual-antenna figures hold with the measurement records as an endless stream and the
+acquisition records as two a job. Pair records moved in eight cycles would need 72 cycles in the
+first 65, which is why they are moved in four. The pair records' limit brings the load below 1
+after the 24 in a row, so the margin only grows beyond 8,000 cycles.
+
+No region fills in the single-antenna build. The write engine takes 9 cycles a record and 17 for
+two. With the sources at their spacings, the records that arrive in any window of D cycles, less
+those written in it (one per 9 cycles after a burst of up to 17 cycles already under way), reach
+at most 9 over all sources together, at D = 65. Every region that can see a burst holds 10 records.
+In the dual-antenna build the same sum reaches 35 records, at D = 1,409 cycles with 24 pair
+records and an epoch's measurement records together. That is more than one region holds, so for
+this build the region figure is measured rather than derived. In ``dma_unit_dual_rates`` the dump
+region reached 12 of its 16 records and every other region at most 3.
+
+The sequencer's share counts in the region figure as one record per 64 cycles, because the
+arbiter serves its region only when no other region holds a record or when its region is full.
+While its region is full, its countdown stops. Its record is therefore taken at most 376 cycles
+after the one before (64 + 192 cycles, and up to 119 cycles for the arbiter to reach its full
+region). Outside these conditions records are dropped and counted as before: a full ring, a slow
+slave, or a source faster than its spacing.
 
 Arbitration
 -----------
@@ -536,8 +583,15 @@ Ports
      - Meaning
    * - ``MeasurementDepth``, ``EventDepth``, ``DumpDepth``, ``LoopDepth``, ``BitStreamDepth``,
        ``AcquisitionDepth``, ``SeqEventDepth``
-     - 8, 4, 8, 4, 2, 2, 4
+     - 10, 4, 10, 10, 10, 2, 4
      - record buffer region depths in records
+   * - ``DumpPairDepth``
+     - 16
+     - depth of the dump region with ``PairRecords`` set
+   * - ``PairRecords``
+     - 0
+     - pair records among the dump records, with a second landing register for them (set by
+       ``chp_core`` in the dual-antenna build)
    * - ``MaxOutstanding``
      - 8
      - bursts outstanding at most

@@ -578,10 +578,10 @@ and the queue can present a record in every cycle.
 
 The engine builds at most one record per task, and a task takes at least three cycles. The largest
 burst is a millisecond sweep in which every channel changes stage, which builds 48 records in about
-150 cycles. Outside a sweep a channel changes stage at most a few times in a millisecond, and the
-DMA takes at least one sequencer record in every 63 cycles while the AXI slave keeps up with all
-seven sources. The queue therefore holds one whole sweep even if the DMA takes none of it, with 16
-records to spare for the events, results, commands and aborts served between its steps, and one
+150 cycles. Outside a sweep a channel changes stage at most a few times in a millisecond, and
+while the AXI slave keeps up with all seven sources the DMA takes a sequencer record at most 376
+cycles after the one before (DMA document, Spacing of the sources). The queue therefore holds one
+whole sweep even if the DMA takes none of it, with 16 records to spare for the events, results, commands and aborts served between its steps, and one
 record more waits on the port. A record built while the queue holds 64 records is lost. It is counted in
 ``SeqRecordDrops`` and sets ``RecordDropped`` in ``SeqStatus``, and its ``sequence_num`` is skipped.
 So a loss takes a sweep of more than 64 records, or a DMA that has taken no record for a whole

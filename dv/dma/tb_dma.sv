@@ -402,7 +402,7 @@ module tb_dma
   localparam int unsigned PairDelay = 31;
   localparam int unsigned PairBurst = 24;
   // Longest wait of a held record while every source keeps its spacing (DMA document)
-  localparam int unsigned HeldWaitLimit = 257;
+  localparam int unsigned HeldWaitLimit = 376;
   bit paced = 1'b0;
   longint unsigned paced_start[NumSources];
   int unsigned paced_held_left = 0;

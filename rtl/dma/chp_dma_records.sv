@@ -313,7 +313,8 @@ module chp_dma_records
       end
     end
 
-    // Count down the time left to each landing register's deadline
+    // Count down the time left to each landing register's deadline. A held source's countdown
+    // stops while its region is full, so that it never becomes late for want of room.
     always_ff @(posedge clk) begin
       if (local_rst) begin
         slack[s] <= '0;
@@ -323,7 +324,7 @@ module chp_dma_records
           slack[s] <= spare_slack[s] - SlackWidth'(spare_slack[s] != '0);
         end else if ((!landing_full[s] || head_leave[s]) && landing_take[s]) begin
           slack[s] <= outran[s] ? '0 : Reload;
-        end else begin
+        end else if (!(HeldSources[s] && !room[s])) begin
           slack[s] <= slack[s] - SlackWidth'(slack[s] != '0);
         end
         if (!Two) begin
