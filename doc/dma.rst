@@ -607,7 +607,9 @@ up to 48 channel numbers in arrival order in flops.
 
 The record buffer RAM also holds the export buffer, so the 16 export beats take no flops, and one
 read port and one beat path feed the write channel for records and exports alike. The buffer holds
-416 words, 400 for the regions and 16 for the export, in two 2P 512x32 macros.
+416 words, 400 for the regions and 16 for the export, in two 2P 512x32 macros. The dual-antenna
+build adds a second 512-bit landing register for the dump source and 48 words of dump region,
+which still fit the two macros.
 
 Three parts of the logic are shared rather than repeated:
 
@@ -687,9 +689,19 @@ register answer.
 The bound checker ``chp_dma_abort_checker`` follows the channels of the records in every burst until
 its write response. It asserts that an abort is acknowledged only when no burst holding a record of
 the channel waits for its response (a soft reset excepted), and that no record of the channel is read
-for a burst after the acknowledgement until the channel's next start.
+for a burst after the acknowledgement until the channel's next start. For a paired slave's records
+it asserts that none decided while its channel's abort waits is written, that the slave marks lie
+within the channel marks, that an abort sets them and that only an acknowledge or a start clears
+them.
+The bound checker ``chp_dma_records_checker`` asserts the mover's rule: a move takes a full landing
+register whose region has room, a late register first, otherwise one with the least time left, and
+the sequencer's source before it is due only while the DMA holds no other record or in the
+round of late registers. It also asserts that no countdown exceeds its source's spacing, that no
+record is taken into a full landing register, and that no landing register passes its deadline
+once every source has kept its spacing and no region has been full for 2,048 cycles.
 
-The unit testbench ``tb_dma`` drives the seven sources with random records and bursts, holding each
+The unit testbench ``tb_dma`` (and ``tb_dma_dual``, the same testbench on the dual-antenna
+configuration with pair records among the dump records) drives the seven sources with random records and bursts, holding each
 record of the sequencer's source until ``ready`` and checking that no held record is dropped, answers the
 master from a memory model with random ready, response latency and injected error responses, and
 services the rings through the register window as firmware would. It checks every record read
@@ -722,7 +734,8 @@ response was injected or a soft reset cut the transfer short. The tests run unde
    * - ``dma_unit_hw_reset``
      - hardware reset in mid-traffic, access and record in the first cycle after it
    * - ``dma_unit_saturation``
-     - every source at one record a cycle into disabled rings, both drop counters saturate
+     - every source at one record a cycle into disabled rings, both drop counters saturate, every
+       source the same share of the mover within 12 records
    * - ``dma_unit_masked_interrupts``, ``dma_unit_no_interrupts``
      - part of the causes enabled, and none
    * - ``dma_unit_export``
@@ -741,9 +754,21 @@ response was injected or a soft reset cut the transfer short. The tests run unde
    * - ``dma_unit_abort_burst``
      - an abort every 25 cycles on average, every acknowledge within 4,092 cycles
    * - ``dma_unit_rates``
-     - every source at its shortest spacing from a random phase, ten rounds, the sequencer's source
-       held with records queued, the slave ready in every cycle, no record dropped
+     - every source at its shortest spacing from a random phase, ten rounds, a sweep of 48 records
+       queued behind the sequencer's port, the slave ready in every cycle, no record dropped and
+       no held record waiting more than 376 cycles
    * - ``dma_unit_rates_slow``
      - the same rounds with the slave ready in 10 to 15 % of cycles, every drop in its counter
+   * - ``dma_unit_slave``
+     - a pairing abort and an abort of the slave alone with records held at each and sent while it
+       waits, then a start: every slave record after an acknowledge written, every held slave
+       record and every record without the slave bit discarded until the start
+   * - ``dma_unit_dual_rates``
+     - dual-antenna configuration, the paced rounds with 24 dump records in a row each followed by
+       a pair record one cycle before the next dump record, no record dropped
+   * - ``dma_unit_dual_random``
+     - dual-antenna configuration, random records with pair records, aborts and exports
+   * - ``dma_unit_dual_saturation``
+     - dual-antenna configuration, the flood of ``dma_unit_saturation`` with pair records
 
 A read index of ``RING_SIZE`` or more is not exercised by these tests.
