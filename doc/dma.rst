@@ -652,9 +652,14 @@ Three parts of the logic are shared rather than repeated:
      - 5,267
      - 2
      - ``make synth_unit UNIT=chp_dma``
-   * - Same logic split into one module per file (this version)
+   * - Same logic split into one module per file
      - 24,982
      - 5,540
+     - 2
+     - ``make synth_unit UNIT=chp_dma``
+   * - Mover by deadline and round robin among late registers, regions of 10 records (this version)
+     - 28,178
+     - 5,913
      - 2
      - ``make synth_unit UNIT=chp_dma``
 
@@ -669,8 +674,14 @@ count was 24,823, and between these runs the unchanged record buffer and ring mo
 to 87 and 61 cells each. So about 280 cells of the difference are the flow's variation from run to
 run, and about 160 come from the module boundaries that synthesis keeps.
 
-Of the 24,982 cells, the record buffer module takes 13,434 and holds 3,962 flops, 3,584 of them in
-the landing registers. Those registers with their hold multiplexers and enable buffers and the
+In this version the record buffer module takes 16,538 of the 28,178 cells and 4,274 flops. With
+the regions grown to 10 records and a mover by deadline alone it took 15,607 (27,413 in all), and
+the round robin among late registers with 8-bit countdowns adds the rest. The single-antenna
+configuration is measured, as ``make synth_unit`` builds ``chp_l5_top``. The dual-antenna build adds the second landing register
+of the dump source, 512 flops with their multiplexers, which no run has measured yet.
+
+Of the 24,982 cells of the split version, the record buffer module took 13,434 and held 3,962
+flops, 3,584 of them in the landing registers. Those registers with their hold multiplexers and enable buffers and the
 mover's select take about 9,000 cells, and no arrangement of the logic behind them removes them
 while a source may present a whole record in one cycle. The four rings take 1,068 cells each and
 the abort queue 1,137. The budget can be met only with a record interface on which the source holds
