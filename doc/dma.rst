@@ -23,12 +23,35 @@ the record taken is dropped with ``dropped`` asserted one cycle later, as for ev
 drives ``ready`` on every record interface with the same rule, and the other sources ignore it.
 
 A mover copies one landing register at a time into the source's region of the record buffer. The
-record buffer is one ``chp_ram_2p`` of 64-bit words that holds every region (32 records at the
-default depths) and the export buffer (16 beats), 272 words in two 2P 512x32 macros. The mover
-takes eight cycles for a record, picks the landing registers round robin, and moves a record only
-when its region has room. A landing register is therefore free again at most eight cycles after its
-region has room, and a record becomes visible to the arbiter when its move ends. Each region is a
-FIFO of its own.
+record buffer is one ``chp_ram_2p`` of 64-bit words that holds every region (50 records at the
+default depths, 56 in the dual-antenna build) and the export buffer (16 beats), 416 words (464 in
+the dual-antenna build) in two 2P 512x32 macros. The mover takes eight cycles for a record and
+moves a record only when its region has room. Each region is a FIFO of its own, and a record
+becomes visible to the arbiter when its move ends.
+
+In the dual-antenna build the integration unit sends its pair records on the dump port, and a pair
+record can follow a dump record by one cycle. The dump source there has a second landing register
+behind the first, and a record is dropped only when both are full. A pair record is moved in four
+cycles, because beats 4 to 7 of a pair record are zero by its format (tracking document, Records).
+The DMA writes them to memory as zeros without reading the buffer.
+
+The mover picks the next landing register in three steps:
+
+1. Each source has a spacing, the shortest time between two of its records (with two landing
+   registers, between a record and the one after next). A landing register is due to be empty when
+   its source's spacing has passed since its record came, and the mover counts this time down for
+   each register. A record that comes before the spacing since its source's last record (or the one
+   before, with two landing registers) has passed, whether taken or dropped, is late at once.
+2. Late registers are moved first, round robin, starting after the source moved last. While any
+   other register is late, the sequencer's source takes part in this round too. So a flood far
+   above the spacings gives every source the same share of the mover.
+3. Otherwise the register with the least time left is moved, the lowest source index on a tie. The
+   sequencer's source becomes due 64 cycles after its last take, with 192 cycles left from then.
+   Before that it is moved only while the DMA holds no other record, because its record waits on
+   its port at no cost.
+
+A source's next landing register, in the dual-antenna build the second one, can be picked in the
+last cycle of the move before it.
 
 .. list-table::
    :header-rows: 1
@@ -41,7 +64,7 @@ FIFO of its own.
    * - Measurement records (time base)
      - 0
      - ``measurement_records``
-     - 8
+     - 10
      - 0
    * - Time base events
      - 1
@@ -51,17 +74,17 @@ FIFO of its own.
    * - Correlator-dump and pair records (IDU)
      - 2
      - ``dump_records``
-     - 8
+     - 10 (16 in the dual-antenna build)
      - 1
    * - Loop records
      - 3
      - ``loop_records``
-     - 4
+     - 10
      - 2
    * - Bit-stream records (FEC)
      - 4
      - ``bit_stream_records``
-     - 2
+     - 10
      - 3
    * - Acquisition records (acquisition engine)
      - 5
@@ -74,19 +97,98 @@ FIFO of its own.
      - 4
      - 3
 
-The region depths are parameters of ``chp_dma``, and a source holds one record more in its landing
-register. A region must hold the longest burst of records its source produces faster than the DMA
-writes them (one record per nine cycles, or two per seventeen, while the AXI slave keeps up). A
-source must not present records closer than the mover can take them, 8 cycles for each source with
-a full landing register, or 56 cycles in the worst case. The sequencer's source waits for ``ready``
-and needs no spacing. The time base spaces its records 32 cycles
-apart and the IDU and loop engine produce at most one record per 32 and 64 cycles, so only a burst
-from every source at once can cost a record.
+Spacing of the sources
+~~~~~~~~~~~~~~~~~~~~~~
+
+The no-loss bound rests on these spacings and bursts, which the units keep:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Source
+     - Shortest spacing (cycles)
+     - Longest burst
+   * - Measurement records
+     - 32
+     - 48 records, one epoch (epochs at most 100 Hz)
+   * - Time-base events
+     - 1,024 (time-mark edges, see the interface document)
+     - unbounded
+   * - Correlator-dump records
+     - 32
+     - unbounded (48 channels on short codes dump continuously)
+   * - Pair records (dual-antenna build)
+     - one cycle after a dump record, 32 from a dump or pair record to the one after next
+     - 24 in a row, and at most (n + 24) / 2 pair records in n dumps
+   * - Loop records
+     - 64
+     - unbounded
+   * - Bit-stream records
+     - 100 (a decoder step)
+     - unbounded
+   * - Acquisition records
+     - 64
+     - 2 records a job, jobs at least 131,072 cycles apart (acquisition document, Pass schedule
+       and time)
+   * - Sequencer event records
+     - held on ``ready``, due 64 cycles after the last take with 192 cycles left
+     - 64 records in its queue
+
+No record is dropped while the AXI slave accepts every address and beat in the cycle it is
+offered, answers every burst within 64 cycles of its last beat and the rings have room, even with
+every source at the spacings above from any phase. Two figures carry the bound.
+
+The mover meets every deadline. A record must have left its landing register by the time the next
+record of its source can come (with two landing registers, the one after next). In any window of L
+cycles, the moves due in it, 8 cycles a record and 4 a pair record, plus 8 cycles of a move decided
+just before the window, must fit in L. The time-base events count with 256 cycles left, because
+the countdowns are 8 bits wide, and the sequencer counts as a record due 64 cycles after the last
+one with 192 cycles left. Worked out cycle by cycle for every L from 32 to 8,000 cycles:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Cycles due in the first 32, 64, 128, 256 and 1,024 cycles
+     - Least margin
+     - Long-run load of the mover
+   * - Single-antenna
+     - 24, 56, 112, 240, 976
+     - 8 cycles, at L = 32
+     - 8 x (2/32 + 3/64 + 1/100 + 1/1,024) = 0.96
+   * - Dual-antenna
+     - 24, 60, 124, 252, 984
+     - 1 cycle, at L = 65
+     - 0.96 - 8/64 + 4/64 = 0.90
+
+The single-antenna figures hold with the measurement and acquisition records as endless streams.
+The dual-antenna figures hold with the measurement records as an endless stream and the
+acquisition records as two a job. Pair records moved in eight cycles would need 72 cycles in the
+first 65, which is why they are moved in four. The pair records' limit brings the load below 1
+after the 24 in a row, so the margin only grows beyond 8,000 cycles.
+
+No region fills in the single-antenna build. The write engine takes 9 cycles a record and 17 for
+two. With the sources at their spacings, the records that arrive in any window of D cycles, less
+those written in it (one per 9 cycles after a burst of up to 17 cycles already under way), reach
+at most 9 over all sources together, at D = 65. Every region that can see a burst holds 10 records.
+In the dual-antenna build the same sum reaches 35 records, at D = 1,409 cycles with 24 pair
+records and an epoch's measurement records together. That is more than one region holds, so for
+this build the region figure is measured rather than derived. In ``dma_unit_dual_rates`` the dump
+region reached 12 of its 16 records and every other region at most 3.
+
+The sequencer's share counts in the region figure as one record per 64 cycles, because the
+arbiter serves its region only when no other region holds a record or when its region is full.
+While its region is full, its countdown stops. Its record is therefore taken at most 376 cycles
+after the one before (64 + 192 cycles, and up to 119 cycles for the arbiter to reach its full
+region). Outside these conditions records are dropped and counted as before: a full ring, a slow
+slave, or a source faster than its spacing.
 
 Arbitration
 -----------
 
-Sources with a queued record are served round robin, starting after the source served last. The DMA
+Sources with a queued record are served round robin, starting after the source served last. The
+sequencer's source joins the round only when no other source has a record queued or its own FIFO
+is full. The DMA
 takes the record at the head of the chosen FIFO and looks up its ring in ``DMA_RING_MAP``. If the ring is
 not running (disabled or stopped by an error) or has no free slot, the record is discarded and counted in
 that ring's ``RING_DROPS``. Otherwise it is written to the ring's next slot. When the source has a second
@@ -285,6 +387,15 @@ kept and written whatever the marks, before and after it arrives. A record that 
 burst before the abort is still written. The mark stays until a switch of the channel with
 ``started`` set, which the register file sends only once the abort is complete.
 
+A paired slave never reports a switch, and its dump and measurement records carry its master's
+generation and task number, with the slave bit in bit 0 of ``flags``. A record with that bit set
+is therefore discarded for its channel's mark only until the DMA acknowledges the channel's abort.
+After the acknowledge the slave's records are written again, whether the abort was the one that
+paired the slave or an abort of the slave alone while its master runs. The records of the slave
+that were held at its abort are discarded, because the acknowledge waits for them. Records without
+the slave bit (for example those of the channel's own task before it was paired) stay discarded
+until the channel starts again.
+
 Aborts are acknowledged in arrival order, in batches. When an abort reaches the head of the queue,
 the DMA counts the records held in each region and in the mover, and it waits until that many
 records have left each region. It then waits for the write responses of every burst decided until
@@ -472,8 +583,15 @@ Ports
      - Meaning
    * - ``MeasurementDepth``, ``EventDepth``, ``DumpDepth``, ``LoopDepth``, ``BitStreamDepth``,
        ``AcquisitionDepth``, ``SeqEventDepth``
-     - 8, 4, 8, 4, 2, 2, 4
+     - 10, 4, 10, 10, 10, 2, 4
      - record buffer region depths in records
+   * - ``DumpPairDepth``
+     - 16
+     - depth of the dump region with ``PairRecords`` set
+   * - ``PairRecords``
+     - 0
+     - pair records among the dump records, with a second landing register for them (set by
+       ``chp_core`` in the dual-antenna build)
    * - ``MaxOutstanding``
      - 8
      - bursts outstanding at most
@@ -488,8 +606,10 @@ hold multiplexer, and the mover selects one of 56 beats of 64 bits from them. Th
 up to 48 channel numbers in arrival order in flops.
 
 The record buffer RAM also holds the export buffer, so the 16 export beats take no flops, and one
-read port and one beat path feed the write channel for records and exports alike. The buffer grows
-from 256 to 272 words for this, which takes two 2P 512x32 macros instead of two 256x32 ones.
+read port and one beat path feed the write channel for records and exports alike. The buffer holds
+416 words, 400 for the regions and 16 for the export, in two 2P 512x32 macros. The dual-antenna
+build adds a second 512-bit landing register for the dump source and 48 words of dump region,
+which still fit the two macros.
 
 Three parts of the logic are shared rather than repeated:
 
@@ -532,9 +652,14 @@ Three parts of the logic are shared rather than repeated:
      - 5,267
      - 2
      - ``make synth_unit UNIT=chp_dma``
-   * - Same logic split into one module per file (this version)
+   * - Same logic split into one module per file
      - 24,982
      - 5,540
+     - 2
+     - ``make synth_unit UNIT=chp_dma``
+   * - Mover by deadline and round robin among late registers, regions of 10 records (this version)
+     - 28,178
+     - 5,913
      - 2
      - ``make synth_unit UNIT=chp_dma``
 
@@ -549,8 +674,14 @@ count was 24,823, and between these runs the unchanged record buffer and ring mo
 to 87 and 61 cells each. So about 280 cells of the difference are the flow's variation from run to
 run, and about 160 come from the module boundaries that synthesis keeps.
 
-Of the 24,982 cells, the record buffer module takes 13,434 and holds 3,962 flops, 3,584 of them in
-the landing registers. Those registers with their hold multiplexers and enable buffers and the
+In this version the record buffer module takes 16,538 of the 28,178 cells and 4,274 flops. With
+the regions grown to 10 records and a mover by deadline alone it took 15,607 (27,413 in all), and
+the round robin among late registers with 8-bit countdowns adds the rest. The single-antenna
+configuration is measured, as ``make synth_unit`` builds ``chp_l5_top``. The dual-antenna build adds the second landing register
+of the dump source, 512 flops with their multiplexers, which no run has measured yet.
+
+Of the 24,982 cells of the split version, the record buffer module took 13,434 and held 3,962
+flops, 3,584 of them in the landing registers. Those registers with their hold multiplexers and enable buffers and the
 mover's select take about 9,000 cells, and no arrangement of the logic behind them removes them
 while a source may present a whole record in one cycle. The four rings take 1,068 cells each and
 the abort queue 1,137. The budget can be met only with a record interface on which the source holds
@@ -569,9 +700,19 @@ register answer.
 The bound checker ``chp_dma_abort_checker`` follows the channels of the records in every burst until
 its write response. It asserts that an abort is acknowledged only when no burst holding a record of
 the channel waits for its response (a soft reset excepted), and that no record of the channel is read
-for a burst after the acknowledgement until the channel's next start.
+for a burst after the acknowledgement until the channel's next start. For a paired slave's records
+it asserts that none decided while its channel's abort waits is written, that the slave marks lie
+within the channel marks, that an abort sets them and that only an acknowledge or a start clears
+them.
+The bound checker ``chp_dma_records_checker`` asserts the mover's rule: a move takes a full landing
+register whose region has room, a late register first, otherwise one with the least time left, and
+the sequencer's source before it is due only while the DMA holds no other record or in the
+round of late registers. It also asserts that no countdown exceeds its source's spacing, that no
+record is taken into a full landing register, and that no landing register passes its deadline
+once every source has kept its spacing and no region has been full for 2,048 cycles.
 
-The unit testbench ``tb_dma`` drives the seven sources with random records and bursts, holding each
+The unit testbench ``tb_dma`` (and ``tb_dma_dual``, the same testbench on the dual-antenna
+configuration with pair records among the dump records) drives the seven sources with random records and bursts, holding each
 record of the sequencer's source until ``ready`` and checking that no held record is dropped, answers the
 master from a memory model with random ready, response latency and injected error responses, and
 services the rings through the register window as firmware would. It checks every record read
@@ -604,7 +745,8 @@ response was injected or a soft reset cut the transfer short. The tests run unde
    * - ``dma_unit_hw_reset``
      - hardware reset in mid-traffic, access and record in the first cycle after it
    * - ``dma_unit_saturation``
-     - every source at one record a cycle into disabled rings, both drop counters saturate
+     - every source at one record a cycle into disabled rings, both drop counters saturate, every
+       source the same share of the mover within 12 records
    * - ``dma_unit_masked_interrupts``, ``dma_unit_no_interrupts``
      - part of the causes enabled, and none
    * - ``dma_unit_export``
@@ -622,5 +764,22 @@ response was injected or a soft reset cut the transfer short. The tests run unde
      - aborts and exports with a soft reset in the middle
    * - ``dma_unit_abort_burst``
      - an abort every 25 cycles on average, every acknowledge within 4,092 cycles
+   * - ``dma_unit_rates``
+     - every source at its shortest spacing from a random phase, ten rounds, a sweep of 48 records
+       queued behind the sequencer's port, the slave ready in every cycle, no record dropped and
+       no held record waiting more than 376 cycles
+   * - ``dma_unit_rates_slow``
+     - the same rounds with the slave ready in 10 to 15 % of cycles, every drop in its counter
+   * - ``dma_unit_slave``
+     - a pairing abort and an abort of the slave alone with records held at each and sent while it
+       waits, then a start: every slave record after an acknowledge written, every held slave
+       record and every record without the slave bit discarded until the start
+   * - ``dma_unit_dual_rates``
+     - dual-antenna configuration, the paced rounds with 24 dump records in a row each followed by
+       a pair record one cycle before the next dump record, no record dropped
+   * - ``dma_unit_dual_random``
+     - dual-antenna configuration, random records with pair records, aborts and exports
+   * - ``dma_unit_dual_saturation``
+     - dual-antenna configuration, the flood of ``dma_unit_saturation`` with pair records
 
 A read index of ``RING_SIZE`` or more is not exercised by these tests.

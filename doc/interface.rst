@@ -75,7 +75,8 @@ synchronizers.
      - in
      - 1
      - Asynchronous time-mark input. An edge captures receiver time. Hold each level for at least
-       two ``clk`` cycles, because a shorter level can be missed without trace.
+       two ``clk`` cycles, because a shorter level can be missed without trace. Captured edges must be
+       at least 1,024 cycles apart, or their event records can be dropped (counted).
    * - ``irq``
      - out
      - 1
