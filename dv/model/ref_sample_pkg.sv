@@ -27,13 +27,13 @@ package ref_sample_pkg;
     longint tick_index;
   endclass
 
-  class corr_sample;
+  typedef struct {
     rx_time_t index;
     bit epoch;
     longint cycle;
     int i[2];
     int q[2];
-  endclass
+  } corr_sample_t;
 
   class expected_dump;
     dump_t dump;
@@ -108,7 +108,9 @@ package ref_sample_pkg;
     int num_channels;
     int num_antennas;
     corr_channel channels[];
-    corr_sample samples[$];
+    corr_sample_t samples[$];
+    // Slaves that follow their master on the sample being processed
+    bit slave_active[];
     switch_t observed_switches[$];
     longint observed_switch_cycles[$];
     bit observed_is_abort[$];
@@ -134,6 +136,7 @@ package ref_sample_pkg;
       this.num_channels = num_channels;
       this.num_antennas = num_antennas;
       channels = new[num_channels];
+      slave_active = new[num_channels];
       foreach (channels[c]) begin
         channels[c] = new();
         channels[c].number = c;
@@ -263,7 +266,7 @@ package ref_sample_pkg;
     endfunction
 
     virtual function void sample(rx_time_t index, bit epoch, sample_t i0, sample_t q0, sample_t i1, sample_t q1);
-      corr_sample item = new();
+      corr_sample_t item;
       item.index = index;
       item.epoch = epoch;
       item.cycle = cycle;
@@ -433,7 +436,7 @@ package ref_sample_pkg;
     endfunction
 
     // One sample of a running master or single channel
-    function void process_running(corr_channel ch, corr_sample item);
+    function void process_running(corr_channel ch, corr_sample_t item);
       logic [31:0] control = ch.word(PageCorrCtrl);
       logic [31:0] lengths = ch.word(PageCodeLengths);
       logic [ChipIndexWidth-1:0] code_length = lengths[CodeLengthLsb+:ChipIndexWidth];
@@ -551,7 +554,7 @@ package ref_sample_pkg;
       ch.xbq = ch.word(PageXbqInit)[LfsrWidth-1:0];
     endfunction
 
-    function void process_slave(corr_channel ch, corr_channel master, corr_sample item);
+    function void process_slave(corr_channel ch, corr_channel master, corr_sample_t item);
       int antenna = ch.slave_antenna;
       if (!ch.paired) begin
         ch.paired = 1;
@@ -567,9 +570,8 @@ package ref_sample_pkg;
       end
     endfunction
 
-    function void process_sample(corr_sample item);
-      bit slave_active[];
-      slave_active = new[num_channels];
+    function void process_sample(corr_sample_t item);
+      foreach (slave_active[c]) slave_active[c] = 0;
       foreach (channels[c]) begin
         corr_channel ch = channels[c];
         longint processing_cycle = item.cycle + 1 + longint'(c % SlotsPerSlice);
