@@ -1790,6 +1790,47 @@ adds to the error count that fails the test at its end, a ``TEST FAILED`` line, 
 count, and no passing log of the coverage run below holds such a line. A mutant that hangs the design
 still runs to the testbench's cycle watchdog (row 22: 186 s).
 
+Test cost
+~~~~~~~~~
+
+The CPU time of a top-level test goes mostly to the design, not to the testbench. The table gives the
+shares that ``perf record`` found in the ``tb_top_small`` binary of ``make test`` (cover points,
+``-O1``) over the whole of ``retune_kalman_length`` and ``seq_start_lead`` and over the first 150 s
+of ``cascade_track_short`` and ``fec_bits``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Share of the CPU time
+   * - Clocked processes of the RTL, its bound checkers, the cover points and the harness monitors
+     - 54 to 61 %
+   * - Verilator's trigger, combinational and sampling passes
+     - 12 to 15 %
+   * - Assertion-control lookups (``VerilatedContext::assertCtlGet`` and ``assertOnMask``)
+     - 8 to 9 %
+   * - Reads of the core streams that ``tb_cascade`` and ``tb_top_seq`` force
+     - 5 to 6 %
+   * - Coroutine scheduling, memory allocation and reference counts
+     - 7 to 9 %
+   * - Front-end model, with its noise, sine and cosine
+     - 1.3 to 2.0 %
+   * - Correlator reference model
+     - up to 2 %
+   * - Other testbench classes and models
+     - 1 to 4 %
+
+A test therefore costs about 30 CPU microseconds for every clock cycle it simulates, whatever it
+checks. Verilator emits an assertion-control lookup, a call into its runtime, for every evaluation of
+every assertion, also in a design that never calls ``$assertoff``, so the testbench cannot remove
+them. A signal that a testbench forces is read through Verilator's force table everywhere, also in
+the tests that never force it.
+
+Three more builds of ``tb_top_small``, with ``OPT_FAST=-O2``, with ``OPT_GLOBAL=-O2`` and with both,
+each ran ``top_corr_open_loop`` six times beside the ``-O1`` build on the shared machine. The means of
+all four builds lay between 23.0 and 24.0 CPU seconds, against a spread of 18 to 29 s between single
+runs, so ``-O2`` gains nothing that can be measured here and the builds stay at ``-O1``.
+
 Exclusions
 ~~~~~~~~~~
 
