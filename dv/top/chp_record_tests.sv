@@ -350,8 +350,9 @@ package chp_record_tests;
     int fec_checked = 0;
     int handoffs = 12;
     int handoff_wait = 300;
-    int marks = 16;
-    int mark_spacing = 32;
+    // Space the time marks as closely as the interface document allows
+    int marks = 4;
+    int mark_spacing = 1_024;
     // Land the acquisition records and the time marks among the bit-stream records, which leave
     // about 800 cycles after the burst tick, so that all seven sources present at once
     int acq_delay = 800;
