@@ -10,8 +10,8 @@ document). The host keeps every other word, so the stages change coherent length
 type and gain set through overrides and never touch the host's gain words or discriminator choices.
 
 The unit is sequential. One engine takes one input at a time (an event, a result, a command, an
-abort, a millisecond step of one channel, or the sending of one queued request), reads the
-channel's state word from SRAM, decides, and writes it back two cycles later. The state word holds
+abort, a millisecond step of one channel, or the sending of one queued request), reads the channel's
+state word from SRAM, decides, and writes it back three cycles after the read. The state word holds
 the stage, timers, counters, lock flags and start state of the channel. The last switch's generation
 and task number of each channel are kept in the anchor RAM (see `Anchor and reacquisition`_). Flops
 hold only the flags of each channel that must be seen for all channels at once. The engine keeps
@@ -417,10 +417,11 @@ previous task.
 Whether a channel records its anchor is decided whenever its state word is written, which in
 tracking happens at least at every millisecond step. A change of ``LossMask`` therefore applies to
 the anchor from the channel's next step. The anchor RAM also holds the last switch of each channel.
-A switch is written in the cycle it arrives. An abort adds one to the generation and task number
-of the word in the last cycle of its engine task, which waits out a cycle that writes a switch. An
-anchor part waits for a cycle without either write and without a read of the same word. A dump or rate write that arrives while an older one of the
-same kind is still waiting replaces it, so the anchor keeps the newer value.
+A switch is written in the cycle it arrives. An abort adds one to the generation and task number of
+the word in the cycle in which its engine task decides, which waits out a cycle that writes a
+switch. An anchor part waits for a cycle without either write and without a read of the same word. A
+dump or rate write that arrives while an older one of the same kind is still waiting replaces it, so
+the anchor keeps the newer value.
 
 Narrow search
 ~~~~~~~~~~~~~
@@ -576,9 +577,9 @@ landing register is empty, and during its soft reset, when it drops the record i
 ``dropped`` one cycle later. A record is presented two cycles after its transition at the earliest,
 and the queue can present a record in every cycle.
 
-The engine builds at most one record per task, and a task takes at least three cycles. The largest
+The engine builds at most one record per task, and a task takes at least four cycles. The largest
 burst is a millisecond sweep in which every channel changes stage, which builds 48 records in about
-150 cycles. Outside a sweep a channel changes stage at most a few times in a millisecond, and the
+200 cycles. Outside a sweep a channel changes stage at most a few times in a millisecond, and the
 DMA takes at least one sequencer record in every 63 cycles while the AXI slave keeps up with all
 seven sources. The queue therefore holds one whole sweep even if the DMA takes none of it, with 16
 records to spare for the events, results, commands and aborts served between its steps, and one
@@ -807,17 +808,22 @@ Ports
 Timing and throughput
 ---------------------
 
-The engine needs three cycles for an input, and about ten for a narrow search request, which reads
-the generator words one per cycle. A handoff result or an event is taken (``ready`` asserted) in
-the last of its three cycles, because the engine reads its fields from the port instead of keeping
-a copy. Every other input is taken in the first cycle. The engine serves, in this order: aborts, host
-retasks, handoff results, acquisition results, host commands, events (the IDU and the loop engine
-in turn), the sending of a due commit, handoff request or search request, and the millisecond step
-of one channel. The
-millisecond steps of all 48 channels take about 150 cycles out of the 81,840 of a millisecond.
-Event inputs are ready whenever the engine is idle and the input has priority, so the loop engine
-and the IDU wait at most a few tens of cycles. A millisecond tick that arrives before the previous
-sweep has finished is counted, up to three, and served afterwards.
+The engine needs four cycles for an input, and about eleven for a narrow search request, which reads
+the generator words one per cycle. It reads the state word in the first cycle and holds it in a
+register in the second. It decides in the third cycle and writes the decision back in the fourth,
+the cycle of the transition, because the decision and its write-back together take longer than a
+cycle at the slow corner. The state word, the flags of the channel, the event record, the commit or
+request it sends and the anchor all change in that last cycle, and the next task is issued after it,
+so a task never reads a state word that is still to be written. A handoff result or an event is
+taken (``ready`` asserted) in the last of its four cycles, because the engine reads its fields from
+the port instead of keeping a copy. Every other input is taken in the first cycle. The engine
+serves, in this order: aborts, host retasks, handoff results, acquisition results, host commands,
+events (the IDU and the loop engine in turn), the sending of a due commit, handoff request or search
+request, and the millisecond step of one channel. The millisecond steps of all 48 channels take
+about 200 cycles out of the 81,840 of a millisecond. Event inputs are ready whenever the engine is
+idle and the input has priority, so the loop engine and the IDU wait at most a few tens of cycles. A
+millisecond tick that arrives before the previous sweep has finished is counted, up to three, and
+served afterwards.
 
 The unit reports done for a switch one cycle after it arrives, and acknowledges an abort within a
 few cycles of it once its commit port holds no commit of the channel and its record queue is
@@ -830,7 +836,7 @@ The unit is synthesized alone at full size (48 channels) with ``make synth_unit 
 which runs the synthesis of ``make synth`` and counts standard cells without the SRAM macros. The
 budget is the plan's.
 
-.. list-table:: Parts of ``chp_seq`` at full size, before the cancel of narrow search requests
+.. list-table:: Parts of ``chp_seq`` at full size
    :header-rows: 1
 
    * - Part
@@ -838,11 +844,11 @@ budget is the plan's.
      - Flops
      - Macros
    * - Stage engine (``chp_seq_engine`` with ``chp_seq_decide`` and the state SRAM)
-     - 7,418
-     - 885
+     - 8,251
+     - 1,262
      - 4
    * - Output registers (``chp_seq_output``)
-     - 2,764
+     - 2,785
      - 479
      - 0
    * - Registers (``chp_seq_csr``)
@@ -850,21 +856,21 @@ budget is the plan's.
      - 457
      - 0
    * - Anchor and generator watch (``chp_seq_watch``)
-     - 1,536
+     - 1,533
      - 254
      - 3
    * - Record queue (``chp_seq_records``)
-     - 554
+     - 551
      - 27
      - 3
    * - ``chp_seq``, budget 15,000
-     - 14,915
-     - 2,102
+     - 15,773
+     - 2,479
      - 10
 
-The total includes 55 cells of glue. Of the flops, 432 are the nine flags of each channel in the
-engine, and most of the rest hold the acquisition result, the commit and the handoff and search
-requests. About 380 cells of the record queue are buffers that drive the constant bits of the
+Of the flops, 432 are the nine flags of each channel in the engine, about 250 hold the channel's
+state word and 100 the decision for the write-back cycle. Most of the rest hold the acquisition
+result, the commit and the handoff and search requests. About 380 cells of the record queue are buffers that drive the constant bits of the
 event record port, and about 50 more drive the constant bits of the commit port.
 
 .. list-table:: Area of ``chp_seq`` at full size, ``make synth_unit UNIT=chp_seq``
@@ -907,15 +913,20 @@ event record port, and about 50 more drive the constant bits of the commit port.
      - 14,915
      - 2,102
      - 10
+   * - Channel state held in a register, cancel of withdrawn narrow search requests
+     - 15,611
+     - 2,379
+     - 10
+   * - Decision registered for a write-back cycle
+     - 15,773
+     - 2,479
+     - 10
 
-The output registers gave 2,871 and 2,764 cells in two runs of the same RTL, so the count moves by
-about 100 cells from run to run, and the margin of 85 cells is inside that range. The record queue
-takes three 1P 64x64 macros, because a queue of records in flops would cost more cells than the
-whole budget leaves. The first two rows were measured on an earlier tree, and the others on this
-release's tree, with the reset ``SeqStartLead`` of 65 ms. The cancel of withdrawn narrow search
-requests came after these runs and has not been synthesized. It adds a cancel register of 7 flops,
-three channel compares and a wider clear of the due search flags, so the margin under the budget
-must be measured again.
+The unit is over its budget by 773 cells. The output registers gave 2,871 and 2,764 cells in two
+runs of the same RTL, so the count moves by about 100 cells from run to run. The record queue takes
+three 1P 64x64 macros, because a queue of records in flops would cost more cells than the whole
+budget leaves. The first two rows were measured on an earlier tree, and the others on this
+release's tree, with the reset ``SeqStartLead`` of 65 ms.
 
 Reset
 -----

@@ -487,7 +487,7 @@ Measured results
      - Run
    * - Worst write-back latency, 48 channels in 1 ms pull-in, dumps on one sample
      - 4,092 cycles (50 us)
-     - 2,747 cycles (33.6 us) over 288 write-backs
+     - 2,892 cycles (35.3 us) over 288 write-backs
      - ``make test`` (``track_load48``, seed 1103)
 
 Tracking and DMA checks still missing
@@ -1278,19 +1278,19 @@ The last runs at the listed seeds gave the results below. Each test is limited t
      - Result
      - Limit
    * - Rate writes measured for latency
-     - 343
+     - 344
      -
    * - Worst write-back latency
-     - 2,897 cycles (35.4 µs)
+     - 2,896 cycles (35.4 µs)
      - 4,092 cycles (50 µs)
    * - Missed updates and overruns
      - 0
      - 0
    * - Packets and dumps against the model
-     - 364 and 366, all equal
+     - 366 and 368, all equal
      -
    * - Event records offered, written, dropped
-     - 96, 49, 47
+     - 96, 96, 0
      - written + dropped = offered
 
 Test tiers
@@ -1352,6 +1352,8 @@ the testbench changed: ``heading_pairs`` gave a worst error of 0.0231 cycle, ``t
 31.71, 38.31 and 46.66 dB-Hz against 31.38, 38.35 and 46.67 (mean offset +0.11 dB), the
 reacquisition of ``cascade_loss`` started 0.248 chip and 22.8 Hz off, and ``retune_pll_length``
 held all three locks in both 20 ms records and in the 12 records of 1 ms after the return.
+The table of ``cascade_load48`` under Sequencer cascade tests comes from a later run of that test
+alone, on the tree in which the sequencer decides and writes back in separate cycles.
 
 .. list-table:: Regression tests (``make regress``)
    :header-rows: 1

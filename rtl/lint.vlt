@@ -57,8 +57,10 @@ lint_off -rule UNUSEDPARAM -file "*rtl/acq/chp_acq_fft_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/seq/chp_seq_*.sv" -match "*'settings'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/seq/chp_seq_output.sv" -match "*'current'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/seq/chp_seq_output.sv" -match "*'next'*"
-// The decisions take whole handoff results, whose channel the engine has already used
+// The decisions take whole handoff results and read only their tag and fault flag
 lint_off -rule UNUSEDSIGNAL -file "*rtl/seq/chp_seq_decide.sv" -match "*'handoff_held'*"
+// The engine registers a decision without its start state, which it takes from the handoff port
+lint_off -rule UNUSEDSIGNAL -file "*rtl/seq/chp_seq_engine.sv" -match "*'decision_state'*"
 // The acquisition engine keeps the CodeLength parameter name that the core passes
 lint_off -rule VARHIDDEN -file "*rtl/acq/chp_acq*.sv" -match "*CodeLength*"
 // Every stage of the engine takes the whole settings word and pass descriptor and reads its own fields

@@ -41,7 +41,7 @@ module chp_seq_checker
 );
 
   localparam int unsigned AckLimitCycles = 4096;
-  localparam logic [1:0] ResultTaskCycles = 2'd3;
+  localparam logic [2:0] ResultTaskCycles = 3'd4;
 
   logic [12:0] aborts_open;
   logic [12:0] abort_age;
@@ -72,7 +72,7 @@ module chp_seq_checker
   logic search_running;
   channel_t search_running_channel;
   logic search_running_withdrawn;
-  logic [1:0] withdrawn_window;
+  logic [2:0] withdrawn_window;
   channel_t withdrawn_channel;
   logic handoff_valid_last;
   logic record_leaves;

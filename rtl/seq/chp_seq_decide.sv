@@ -37,7 +37,8 @@ module chp_seq_decide
     output logic           send_handoff_result,
     output logic           send_handoff_anchor,
     output logic           send_search,
-    output logic           acknowledge
+    output logic           acknowledge,
+    output logic           load_start
 );
 
   localparam logic [1:0] OpHandoff = 2'(chp_regs_pkg::SeqOpHandoff);
@@ -66,6 +67,7 @@ module chp_seq_decide
     send_handoff_anchor = 1'b0;
     send_search = 1'b0;
     acknowledge = 1'b0;
+    load_start = 1'b0;
 
     if (compute && task_channel_ok) begin
       write_back = 1'b1;
@@ -131,11 +133,7 @@ module chp_seq_decide
               next.nh_phase = '0;
               next.loss_count = '0;
               next.step = '0;
-              next.start_time = handoff_held.start_time;
-              next.carrier_freq = handoff_held.carrier_freq;
-              next.code_chip = handoff_held.code_chip;
-              next.code_fraction = handoff_held.code_fraction;
-              next.code_rate = handoff_held.code_rate;
+              load_start = 1'b1;
             end else begin
               cause = CauseHandoffFault;
               clear_requests = 1'b1;

@@ -127,6 +127,7 @@ module chp_seq_engine
   logic [2:0] generator_index;
   logic event_from_loop;
   logic event_turn;
+  logic apply;
 
   // Last switch of the task's channel
   logic switch_taken;
@@ -170,16 +171,12 @@ module chp_seq_engine
   channel_state_t ram_write_data;
   logic [StateWidth-1:0] ram_read_data;
 
-  // Decisions of the compute cycle
-  logic write_back;
-  logic mark_commit;
-  logic mark_handoff;
-  logic mark_search;
-  logic clear_requests;
-  logic clear_commit;
-  logic drop_result;
-  logic refuse;
-  logic acknowledge;
+  // Decisions of the compute cycle and their registers for the write-back cycle
+  task_decision_t decision;
+  channel_state_t decision_state;
+  task_decision_t decided;
+  logic [StateWidth-1:StartWidth] decided_state;
+  start_state_t start_next;
   logic lost;
   logic above_threshold;
 
@@ -275,14 +272,14 @@ module chp_seq_engine
   end
 
   // Take a handoff result in the last cycle of its task, so that its fields need no copy
-  assign take_handoff = compute && task_kind == TaskHandoffResult;
+  assign take_handoff = apply && task_kind == TaskHandoffResult;
 
   assign handoff_results.ready = take_handoff;
   assign acq_results.ready = take_result;
   assign command_take = take_command;
   // Take an event in the last cycle of its task as well, and read it from its port
-  assign take_idu = compute && task_kind == TaskEvent && !event_from_loop;
-  assign take_loop = compute && task_kind == TaskEvent && event_from_loop;
+  assign take_idu = apply && task_kind == TaskEvent && !event_from_loop;
+  assign take_loop = apply && task_kind == TaskEvent && event_from_loop;
   assign event_kind = event_from_loop ? loop_events.payload.kind : idu_events.payload.kind;
   assign event_data = event_from_loop ? loop_events.payload.data : idu_events.payload.data;
 
@@ -293,6 +290,7 @@ module chp_seq_engine
   always_ff @(posedge clk) begin
     if (rst) begin
       busy <= 1'b0;
+      apply <= 1'b0;
       task_kind <= TaskSweep;
       task_channel <= '0;
       task_channel_ok <= 1'b0;
@@ -315,12 +313,10 @@ module chp_seq_engine
           default: last_phase <= 3'd1;
         endcase
       end else if (busy) begin
-        if (!(task_kind == TaskSendSearch && phase == 3'd7 && !(generator_index == 3'd7
-            && !generator_load)) && !abort_wait) begin
-          phase <= phase + 1'b1;
-        end
-        if (compute) busy <= 1'b0;
+        if (phase != last_phase) phase <= phase + 1'b1;
+        if (apply) busy <= 1'b0;
       end
+      apply <= compute;
       if (take_result) result_valid <= 1'b1;
       if (take_command) command_held <= command_op;
       if (issue_idu) begin
@@ -339,9 +335,11 @@ module chp_seq_engine
     if (take_result) result_held <= acq_results.payload;
   end
 
-  // An abort's last cycle writes the switch word, so it waits out a cycle that writes a switch
-  assign abort_wait = busy && task_kind == TaskAbort && phase == last_phase && switch_taken;
-  assign compute = busy && phase == last_phase && !(task_kind == TaskSendSearch
+  // Decide in the last phase and write the decision back one cycle later. An abort's compute
+  // cycle writes the switch word, so it waits out a cycle that writes a switch.
+  assign abort_wait = busy && !apply && task_kind == TaskAbort && phase == last_phase
+      && switch_taken;
+  assign compute = busy && !apply && phase == last_phase && !(task_kind == TaskSendSearch
       && !(generator_index == 3'd7 && !generator_load)) && !abort_wait;
 
   // Count an abort into the channel's switch word as the correlator array counts it into the
@@ -452,11 +450,9 @@ module chp_seq_engine
       ram_write = 1'b1;
       ram_address = init_channel;
       ram_write_data = '0;
-      ram_write_data.start_time = next.start_time;
-      ram_write_data.code_chip = next.code_chip;
-      ram_write_data.code_fraction = next.code_fraction;
-      ram_write_data.code_rate = next.code_rate;
-    end else if (compute && write_back) begin
+      ram_write_data.start = next.start;
+      ram_write_data.start.carrier_freq = '0;
+    end else if (decided.write_back) begin
       ram_enable  = 1'b1;
       ram_write   = 1'b1;
       ram_address = task_channel;
@@ -506,7 +502,7 @@ module chp_seq_engine
   // request taken together with its own cancel is dropped by the engine and never runs.
   assign search_taken = search_busy && search_ready
       && !(acq_cancels.valid && acq_cancels.payload == search_offer_channel);
-  assign search_left = compute && task_channel_ok && !next.search_pending;
+  assign search_left = apply && task_channel_ok && !next.search_pending;
 
   // Cancel a withdrawn request that is offered or running, once
   assign cancel_offered = search_busy && !search_offer_withdrawn
@@ -579,31 +575,64 @@ module chp_seq_engine
       .commit_due(commit_due[task_channel]),
       .anchor_valid(anchor_valid_here),
       .lost(lost),
-      .next(next),
-      .write_back(write_back),
-      .record_now(record_now),
-      .cause(cause),
-      .mark_commit(mark_commit),
-      .mark_handoff(mark_handoff),
-      .mark_search(mark_search),
-      .clear_requests(clear_requests),
-      .clear_commit(clear_commit),
-      .drop_result(drop_result),
-      .refuse(refuse),
-      .send_commit(send_commit),
-      .send_handoff_result(send_handoff_result),
-      .send_handoff_anchor(send_handoff_anchor),
-      .send_search(send_search),
-      .acknowledge(acknowledge)
+      .next(decision_state),
+      .write_back(decision.write_back),
+      .record_now(decision.record_now),
+      .cause(decision.cause),
+      .mark_commit(decision.mark_commit),
+      .mark_handoff(decision.mark_handoff),
+      .mark_search(decision.mark_search),
+      .clear_requests(decision.clear_requests),
+      .clear_commit(decision.clear_commit),
+      .drop_result(decision.drop_result),
+      .refuse(decision.refuse),
+      .send_commit(decision.send_commit),
+      .send_handoff_result(decision.send_handoff_result),
+      .send_handoff_anchor(decision.send_handoff_anchor),
+      .send_search(decision.send_search),
+      .acknowledge(decision.acknowledge),
+      .load_start(decision.load_start)
   );
 
+  // Register the decision, which keeps the chain from the stage registers to the anchor store and
+  // the state SRAM within a cycle. No task is issued before the write-back, so the next task reads
+  // the written state.
+  always_ff @(posedge clk) begin
+    if (rst) decided <= '0;
+    else decided <= decision;
+  end
+
+  always_ff @(posedge clk) begin
+    decided_state <= decision_state[StateWidth-1:StartWidth];
+  end
+
+  // Take the start state from the handoff result, which its port holds until the write-back cycle
+  always_comb begin
+    start_next = current.start;
+    if (decided.load_start) begin
+      start_next.sample = handoff_results.payload.start_time;
+      start_next.carrier_freq = handoff_results.payload.carrier_freq;
+      start_next.code_chip = handoff_results.payload.code_chip;
+      start_next.code_fraction = handoff_results.payload.code_fraction;
+      start_next.code_rate = handoff_results.payload.code_rate;
+    end
+  end
+
+  assign next = {decided_state, start_next};
+  assign record_now = decided.record_now;
+  assign cause = decided.cause;
+  assign send_commit = decided.send_commit;
+  assign send_handoff_result = decided.send_handoff_result;
+  assign send_handoff_anchor = decided.send_handoff_anchor;
+  assign send_search = decided.send_search;
+
   // Select the channels of this cycle's task, switch and abort
-  assign task_select = compute && task_channel_ok ? NumChannels'(1) << task_channel : '0;
+  assign task_select = apply && task_channel_ok ? NumChannels'(1) << task_channel : '0;
   assign switch_select = switch_taken && ctrl.switch_event.started
       ? NumChannels'(1) << ctrl.switch_event.channel : '0;
   assign abort_select = ctrl.abort_valid && 32'(ctrl.abort_channel) < NumChannels
       ? NumChannels'(1) << ctrl.abort_channel : '0;
-  assign write_select = write_back ? task_select : '0;
+  assign write_select = decided.write_back ? task_select : '0;
 
   // Per-channel flags. A switch that starts a task is taken as the sequencer's own start when one
   // is pending and as a host retask otherwise. The task's own changes win over the switch's, except
@@ -620,13 +649,13 @@ module chp_seq_engine
       anchor_enable <= '0;
       after_abort <= '0;
     end else begin
-      commit_due <= (commit_due | (mark_commit ? task_select : '0))
-          & ~(clear_commit || send_commit ? task_select : '0);
-      handoff_due <= (handoff_due & ~(clear_requests ? task_select : '0)
-          | (mark_handoff ? task_select : '0)) & ~(send_handoff_anchor ? task_select : '0);
+      commit_due <= (commit_due | (decided.mark_commit ? task_select : '0))
+          & ~(decided.clear_commit || send_commit ? task_select : '0);
+      handoff_due <= (handoff_due & ~(decided.clear_requests ? task_select : '0)
+          | (decided.mark_handoff ? task_select : '0)) & ~(send_handoff_anchor ? task_select : '0);
       // Drop a due search request once its channel stops waiting, a search result included
-      search_due <= (search_due & ~(clear_requests || search_left ? task_select : '0)
-          | (mark_search ? task_select : '0)) & ~(send_search ? task_select : '0);
+      search_due <= (search_due & ~(decided.clear_requests || search_left ? task_select : '0)
+          | (decided.mark_search ? task_select : '0)) & ~(send_search ? task_select : '0);
       start_pending <= (start_pending & ~switch_select
           | (send_commit && current.start_due ? task_select : '0))
           & ~(next.stage == StageManual ? task_select : '0);
@@ -642,7 +671,7 @@ module chp_seq_engine
   end
 
   // A handoff from the host or a named result begins a new anchor
-  assign anchor_forget = compute && task_channel_ok && (cause == CauseHostHandoff
+  assign anchor_forget = apply && task_channel_ok && (cause == CauseHostHandoff
       || cause == CauseNamedResult);
 
   // Millisecond sweep over every channel
@@ -671,7 +700,7 @@ module chp_seq_engine
     end
   end
 
-  assign abort_done = acknowledge;
+  assign abort_done = decided.acknowledge;
 
   // Done at once for every switch, abort acknowledge once the records before it have left
   always_ff @(posedge clk) begin
@@ -694,8 +723,9 @@ module chp_seq_engine
       result_dropped  <= 1'b0;
       command_refused <= 1'b0;
     end else begin
-      result_dropped  <= drop_result || (compute && task_kind == TaskAcqResult && result_withdrawn);
-      command_refused <= refuse;
+      result_dropped  <= decided.drop_result
+          || (apply && task_kind == TaskAcqResult && result_withdrawn);
+      command_refused <= decided.refuse;
     end
   end
 

@@ -77,12 +77,12 @@ module chp_seq_output
         stage_word(current.stage, current.step, current.nh_known, current.start_due);
     commit_next.words[1] = 32'(current.nh_phase);
     if (current.start_due) begin
-      commit_next.words[2] = current.start_time[31:0];
-      commit_next.words[3] = current.start_time[63:32];
-      commit_next.words[4] = current.carrier_freq;
-      commit_next.words[5] = 32'(current.code_chip);
-      commit_next.words[6] = current.code_fraction;
-      commit_next.words[7] = current.code_rate;
+      commit_next.words[2] = current.start.sample[31:0];
+      commit_next.words[3] = current.start.sample[63:32];
+      commit_next.words[4] = current.start.carrier_freq;
+      commit_next.words[5] = 32'(current.start.code_chip);
+      commit_next.words[6] = current.start.code_fraction;
+      commit_next.words[7] = current.start.code_rate;
     end
 
   end
@@ -155,7 +155,8 @@ module chp_seq_output
     end
     if (send_search) begin
       acq_requests.payload.channel <= task_channel;
-      acq_requests.payload.carrier_freq <= anchor_valid_here ? anchor_freq : current.carrier_freq;
+      acq_requests.payload.carrier_freq <= anchor_valid_here ? anchor_freq
+          : current.start.carrier_freq;
       acq_requests.payload.bin_count <= settings.search_bins;
       if (!generator_valid_here) begin
         acq_requests.payload.xa_taps <= XaTapsL5;

@@ -61,6 +61,15 @@ package chp_seq_pkg;
     logic [PilotMsWidth-1:0] pilot_ms;
   } stage_lengths_t;
 
+  // Start state of the channel's next start commit, from its handoff result
+  typedef struct packed {
+    rx_time_t sample;
+    logic signed [PhaseWidth-1:0] carrier_freq;
+    logic [ChipIndexWidth-1:0] code_chip;
+    logic [PhaseWidth-1:0] code_fraction;
+    logic [PhaseWidth-1:0] code_rate;
+  } start_state_t;
+
   // Channel state word kept in SRAM
   typedef struct packed {
     stage_e stage;
@@ -78,14 +87,31 @@ package chp_seq_pkg;
     logic [TagWidth-1:0] tag;
     logic [TimerWidth-1:0] timer;
     logic [TimerWidth-1:0] loss_count;
-    rx_time_t start_time;
-    logic signed [PhaseWidth-1:0] carrier_freq;
-    logic [ChipIndexWidth-1:0] code_chip;
-    logic [PhaseWidth-1:0] code_fraction;
-    logic [PhaseWidth-1:0] code_rate;
+    start_state_t start;
   } channel_state_t;
 
   localparam int unsigned StateWidth = $bits(channel_state_t);
+  localparam int unsigned StartWidth = $bits(start_state_t);
+
+  // Decisions of a task's compute cycle, which take effect in its write-back cycle
+  typedef struct packed {
+    logic   write_back;
+    logic   record_now;
+    cause_e cause;
+    logic   mark_commit;
+    logic   mark_handoff;
+    logic   mark_search;
+    logic   clear_requests;
+    logic   clear_commit;
+    logic   drop_result;
+    logic   refuse;
+    logic   send_commit;
+    logic   send_handoff_result;
+    logic   send_handoff_anchor;
+    logic   send_search;
+    logic   acknowledge;
+    logic   load_start;
+  } task_decision_t;
 
   // Fields of an event record that vary, kept in the record queue
   typedef struct packed {
