@@ -73,7 +73,8 @@ Inserted erasures take their places the same way. Symbols for a channel that is 
 whose task number is not the channel's current one, are dropped and counted in ``FecStale``.
 
 The input takes one symbol and then holds ``ready`` low for one cycle, or for two when an erasure is
-inserted. While ``rst`` or the soft reset is asserted, ``ready`` is low.
+inserted. While ``rst`` is asserted, and during a soft reset as described under `Reset`_, ``ready``
+is low.
 
 Decoder
 -------
@@ -302,12 +303,15 @@ as set after reading clear.
 Reset
 -----
 
-While the soft reset (``ControlResetFec`` in ``RegControl``) is set, ``ready`` is low, every FIFO,
-pair alignment and decoder context is cleared, a running step stops without a record, and the
-counters, ``FecStatus`` and ``FecStepCycles`` are held at zero. Running channels stay open under
-their task numbers and start from a clear context when the soft reset ends. The traceback depth,
-record length and interrupt enables keep their values. Hold the soft reset only briefly while
-channels run, because the IDU waits for ``ready`` meanwhile.
+The unit registers the soft reset (``ControlResetFec`` in ``RegControl``) at its input, because the
+bit reaches the enables of the FIFO macros and most of the unit's flops. The soft reset therefore
+acts from the cycle after the bit is set to the cycle after it clears. In that time every FIFO, pair
+alignment and decoder context is cleared, a running step stops without a record, and the counters,
+``FecStatus`` and ``FecStepCycles`` are held at zero. ``ready`` is low from the cycle in which the
+bit is set to the last cycle in which the soft reset acts, so no symbol is taken while it acts.
+Running channels stay open under their task numbers and start from a clear context when the soft
+reset ends. The traceback depth, record length and interrupt enables keep their values. Hold the
+soft reset only briefly while channels run, because the IDU waits for ``ready`` meanwhile.
 
 A hardware reset clears all of the above, stops every channel until its next start, and sets the
 registers to their reset values. The SRAM contents are not cleared, and no word is read before the

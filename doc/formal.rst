@@ -245,8 +245,8 @@ checks the same assertions.
        directly to its search.
    * - ``owner``
      - ``snapshot_released``
-     - The memory is Free in the cycle after any of these: the snapshot soft reset during a capture
-       started from the register window, the engine dropping ``acquire`` while it owns the memory,
+     - The memory is Free in the cycle after any of these: the snapshot soft reset (as the unit's
+       input register holds it) during a capture started from the register window, the engine dropping ``acquire`` while it owns the memory,
        the snapshot soft reset before the DMA has taken an export, and ``done`` or ``error`` of an
        export the DMA has taken.
 

@@ -121,7 +121,8 @@ The snapshot memory has one owner at a time, and the acquisition engine runs one
 Where requests meet, the outcome is fixed:
 
 - A capture, export or search that finds the snapshot owned is refused with a status bit and changes
-  nothing. A window command and an engine request in the same cycle go to the window command.
+  nothing. The snapshot window acts on a command one cycle after its access, and the command goes
+  ahead of an engine request made in that cycle.
 - A code command or search job written while the engine runs is refused with ``AcqErrorBusy``. A
   sequencer request waits until the engine is idle and then runs, ahead of any later host command.
 - When the sequencer stops waiting for its request, it names the channel on the internal

@@ -501,7 +501,12 @@ taken by the port budget and the hold repair rather than by logic. The worst hol
 register ``write_data[35]`` into an SRAM macro, whose hold time at the slow corner is 1.01 ns while
 its clock arrives 1.5 ns after the clock port (−0.393 ns). Fixing
 these needs port delays and macro clocking that account for the clock tree's insertion delay, which
-was not done in this release. After global routing the two units looked as follows:
+was not done in this release. The FEC unit now registers its soft reset and enables its FIFO macro
+without the flush, so no input reaches that macro's pins through logic, and the snapshot memory
+registers its window accesses and soft reset, so each of those inputs drives one flop. In
+``make synth_unit`` the FEC unit went from 18,436 to 18,599 standard cells and the snapshot memory
+from 5,024 to 5,106. Neither unit has been laid out again. After global routing the two units
+looked as follows:
 
 - In ``chp_timebase`` the path runs from ``samples.tick`` through 1.7 ns of logic to the output
   ``time_bus.epoch``, which must fit between the input and the output delay (2.1 ns).
@@ -770,9 +775,33 @@ a register first, and the loop engine locks the slot from registers one cycle af
 second run meets setup in the register file, the loop engine and the acquisition engine. In the
 sequencer the decision chain alone is still too long: from the stage registers (``limits``) through
 the timeout compares, ``chp_seq_decide`` and the engine's write-back and anchor decisions into the
-anchor store's enable and the anchor valid flags, 14.35 ns against 11.46 ns. Splitting the compute
-cycle in two, or registering the anchor decisions with a guard for a task of the same channel in the
-next cycle, would meet it, and neither was done in this release.
+anchor store's enable and the anchor valid flags, 14.35 ns against 11.46 ns.
+
+The sequencer now registers its decision and writes it back in a cycle of its own (see the sequencer
+document, Timing and throughput). ``make synth_unit UNIT=chp_seq`` was run on the trees before and
+after that change, and setup at the slow corner was read from each netlist with ``repair_design`` and
+``report_checks`` without wires, outside the make targets, with the port delays of
+``syn/constraint.sdc``. ``make synth`` has not been run on the change.
+
+.. list-table:: ``chp_seq`` alone (``make synth_unit``), setup at the slow corner without wires
+   :header-rows: 1
+
+   * - Figure
+     - Decision in the compute cycle
+     - Decision registered
+   * - Standard cells and flops
+     - 15,611 and 2,379
+     - 15,773 and 2,479
+   * - Worst slack, every path
+     - −4.709 ns, ``acq_results.ready`` from an input
+     - +1.020 ns, ``acq_results.ready`` from an input
+   * - Total negative slack
+     - −421.5 ns
+     - 0
+   * - Longest path between flops and macros
+     - 13.33 ns (−1.89 ns), from the stage registers through the decision into the anchor RAM's
+       write enable
+     - 7.06 ns (+4.77 ns), from the stage registers into the decision register
 
 .. list-table:: Full-size synthesis of ``chp_l5_top`` on the RTL of this release (``make synth``)
    :header-rows: 1

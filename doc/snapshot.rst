@@ -53,9 +53,10 @@ The memory has one owner at a time. The owner is one of the four states below, a
 A capture or export command that finds another owner is refused. It sets ``SnapErrorBusy`` and
 changes nothing else. The acquisition engine is refused in the same way. For a host search job it
 reports the refusal in its own error register, and for a sequencer request it sets no error bit and
-asks again until the memory is free (see the acquisition document). Two requests in the same cycle cannot meet, because the window takes one command a
-cycle and the engine is checked after the window, so a window command written in the cycle in which
-the engine asks wins the memory and the engine is refused.
+asks again until the memory is free (see the acquisition document). The window registers each
+access and acts on it one cycle later, one command a cycle, and the engine is checked after the
+window in that cycle. A window command therefore wins the memory over an engine request made in the
+cycle after the command's access, and the engine is refused.
 
 Capture
 -------
@@ -93,19 +94,22 @@ memory is free, so a following capture is accepted.
 Soft reset
 ----------
 
-The snapshot soft reset (``ControlResetSnapshot`` in ``RegControl``) returns every control register of
-the window to its reset value for as long as it is set, and the window answers every access with
-SLVERR. It ends a capture started from the window at once, leaving ``SnapStatusValidBit`` clear, and
-frees the memory. An export that the DMA has already taken cannot stop in the middle of a burst, so
-the snapshot goes on offering its remaining words as zeros and frees the memory at ``done`` or
-``error``. A capture or search owned by the acquisition engine is left alone, because the engine's
-own soft reset releases it. ``SnapLength``, ``SnapBlanked``, the start time and the valid bit describe
-the memory contents and keep their values.
+The snapshot soft reset (``ControlResetSnapshot`` in ``RegControl``) is registered together with the
+window's accesses, so it acts from the cycle after the bit is set to the cycle after it clears, and
+the window answers every access made while the bit is set with SLVERR. While it acts, every control
+register of the window is held at its reset value. It ends a capture started from the window at
+once, leaving ``SnapStatusValidBit`` clear, and frees the memory. An export that the DMA has already
+taken cannot stop in the middle of a burst, so the snapshot goes on offering its remaining words as
+zeros and frees the memory at ``done`` or ``error``. A capture or search owned by the acquisition
+engine is left alone, because the engine's own soft reset releases it. ``SnapLength``,
+``SnapBlanked``, the start time and the valid bit describe the memory contents and keep their
+values.
 
 Registers
 ---------
 
-The window is ``WindowSnapshot`` (0x3000). Offsets are bytes inside the window. Bits not listed read
+The window is ``WindowSnapshot`` (0x3000). It registers each access and answers it two cycles after
+the request. Offsets are bytes inside the window. Bits not listed read
 as zero and ignore writes. A write to a read-only register, a partial write, or an access to an offset
 not listed answers SLVERR.
 

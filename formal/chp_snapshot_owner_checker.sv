@@ -101,7 +101,8 @@ bind chp_snapshot chp_snapshot_owner_checker owner_checker (
     .rst(rst),
     .owner(owner),
     .capture_for_acq(capture_for_acq),
-    .soft_reset(csr.soft_reset),
+    // The soft reset as the unit's input register holds it
+    .soft_reset(soft_reset),
     .acquire(acq.acquire),
     .granted(granted),
     .write_word(write_word),

@@ -48,6 +48,7 @@ module chp_fec
   logic held_open;
   logic has_room;
   logic write_enable;
+  logic fifo_write;
   logic [FifoAddressWidth-1:0] write_address;
   fifo_entry_t write_entry;
   logic write_erasure;
@@ -109,7 +110,11 @@ module chp_fec
   logic [FecStatusBits-1:0] status_next;
   logic soft_reset;
 
-  assign soft_reset = csr.soft_reset;
+  // Register the soft reset, which fans out to most of the unit's flops
+  always_ff @(posedge clk) begin
+    if (rst) soft_reset <= 1'b0;
+    else soft_reset <= csr.soft_reset;
+  end
 
   // Flush a channel on abort, on start or retask, and on soft reset
   always_comb begin
@@ -151,8 +156,9 @@ module chp_fec
     end
   end
 
-  // Hold one symbol, for a second write cycle when its partner is missing
-  assign symbols.ready = !rst && !soft_reset && !held_valid;
+  // Hold one symbol, for a second write cycle when its partner is missing. The input is not ready
+  // from the first cycle of a soft reset to the last cycle of its registered copy.
+  assign symbols.ready = !rst && !csr.soft_reset && !soft_reset && !held_valid;
   assign accept = symbols.valid && symbols.ready;
 
   always_ff @(posedge clk) begin
@@ -183,7 +189,7 @@ module chp_fec
   assign has_room   = held_count <= pointer_t'(FifoDepth - 2);
 
   always_comb begin
-    write_enable = 1'b0;
+    fifo_write = 1'b0;
     write_erasure = 1'b0;
     drop_overflow = 1'b0;
     drop_stale = 1'b0;
@@ -193,13 +199,13 @@ module chp_fec
         drop_stale = 1'b1;
       end else if (held.nh20_start && half[held.channel]) begin
         // Close the open pair with an erased second symbol, because its own was lost
-        write_enable = 1'b1;
+        fifo_write = 1'b1;
         write_erasure = 1'b1;
         slip = 1'b1;
       end else if (!held.nh20_start && !half[held.channel]) begin
         // Open a pair with an erased first symbol, if both fit
         if (has_room) begin
-          write_enable = 1'b1;
+          fifo_write = 1'b1;
           write_erasure = 1'b1;
           slip = 1'b1;
         end else begin
@@ -208,18 +214,22 @@ module chp_fec
       end else if (held.nh20_start && !has_room) begin
         drop_overflow = 1'b1;
       end else begin
-        write_enable = 1'b1;
+        fifo_write = 1'b1;
       end
     end else if (held_valid && second_write) begin
       if (held.nh20_start && !has_room) begin
         drop_overflow = 1'b1;
       end else begin
-        write_enable = 1'b1;
+        fifo_write = 1'b1;
       end
     end
+
+    // Write the macro without the flush, which keeps the abort, switch and soft reset off its pins.
+    // A word written in the cycle that flushes its channel is written again before any read reaches
+    // it, because the flush clears the channel's pointers.
+    write_enable = fifo_write;
     if (held_known && flush[held.channel]) begin
       write_enable = 1'b0;
-      write_erasure = 1'b0;
       drop_overflow = 1'b0;
       slip = 1'b0;
     end
@@ -276,7 +286,7 @@ module chp_fec
       .Width($bits(fifo_entry_t))
   ) fifo (
       .clk(clk),
-      .write_enable(write_enable),
+      .write_enable(fifo_write),
       .write_address(write_address),
       .write_data(write_entry),
       .read_enable(read_enable),
@@ -313,10 +323,11 @@ module chp_fec
     end
   end
 
-  // Read the pair from the slots taken at the scan, unless a flush killed the job
+  // Read the pair from the slots taken at the scan, unless a flush killed the job. A read in the
+  // cycle of the flush itself goes ahead, so that the flush stays off the macro's enable, and its job
+  // is killed.
   always_comb begin
-    read_enable = (fetch == FetchFirst && !flush[job.channel])
-                  || (fetch == FetchSecond && !job_killed && !flush[job.channel]);
+    read_enable = fetch == FetchFirst || (fetch == FetchSecond && !job_killed);
     read_address = FifoAddressWidth'({
       job.channel, job_slot + FifoIndexWidth'(fetch == FetchSecond)
     });

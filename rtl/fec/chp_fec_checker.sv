@@ -72,7 +72,8 @@ bind chp_fec chp_fec_checker #(
 ) fec_checker (
     .clk(clk),
     .rst(rst),
-    .soft_reset(csr.soft_reset),
+    // The soft reset as requested and as the unit's registered copy holds it
+    .soft_reset(csr.soft_reset || soft_reset),
     .symbols_ready(symbols.ready),
     .write_enable(write_enable),
     .held_count(held_count),

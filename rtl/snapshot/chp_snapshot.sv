@@ -109,12 +109,39 @@ module chp_snapshot
   logic capture_last;
   logic acq_asking;
 
-  assign offset = {csr.address, WordShift'(0)};
-  assign write = csr.request && csr.write && csr.write_strobe == FullWord && !csr.soft_reset;
-  assign command_capture = write && offset == SnapCommand && csr.write_data[SnapCommandCapture]
-                           && !csr.write_data[SnapCommandExport];
-  assign command_export = write && offset == SnapCommand && csr.write_data[SnapCommandExport]
-                          && !csr.write_data[SnapCommandCapture];
+  // Window access and soft reset as registered at the input
+  logic window_request;
+  logic window_write;
+  logic [7:0] window_address;
+  logic [31:0] window_data;
+  logic [3:0] window_strobe;
+  logic soft_reset;
+
+  // Register the window access and the soft reset, whose decode fans out to most of the unit's flops.
+  // The window therefore answers two cycles after a request.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      window_request <= 1'b0;
+      soft_reset <= 1'b0;
+    end else begin
+      window_request <= csr.request;
+      soft_reset <= csr.soft_reset;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    window_write <= csr.write;
+    window_address <= csr.address;
+    window_data <= csr.write_data;
+    window_strobe <= csr.write_strobe;
+  end
+
+  assign offset = {window_address, WordShift'(0)};
+  assign write = window_request && window_write && window_strobe == FullWord && !soft_reset;
+  assign command_capture = write && offset == SnapCommand && window_data[SnapCommandCapture]
+                           && !window_data[SnapCommandExport];
+  assign command_export = write && offset == SnapCommand && window_data[SnapCommandExport]
+                          && !window_data[SnapCommandCapture];
   assign capture_ok = owner == OwnerFree && capture_length != '0
                       && capture_length <= length_t'(Samples);
   assign export_ok = owner == OwnerFree && valid && export_words != '0
@@ -124,8 +151,8 @@ module chp_snapshot
   // Refuse commands that meet an owner or a bad range
   always_comb begin
     error_set = '0;
-    if (write && offset == SnapCommand && csr.write_data[SnapCommandCapture]
-        && csr.write_data[SnapCommandExport]) begin
+    if (write && offset == SnapCommand && window_data[SnapCommandCapture]
+        && window_data[SnapCommandExport]) begin
       error_set[SnapErrorBusy] = 1'b1;
     end
     if (command_capture && !capture_ok) begin
@@ -257,7 +284,7 @@ module chp_snapshot
       end
 
       // Release on the owner's soft reset or when the engine lets go
-      if (owner == OwnerCapture && !capture_for_acq && csr.soft_reset) begin
+      if (owner == OwnerCapture && !capture_for_acq && soft_reset) begin
         owner <= OwnerFree;
       end
       if ((owner == OwnerSearch || (owner == OwnerCapture && capture_for_acq)) && !acq.acquire)
@@ -271,11 +298,11 @@ module chp_snapshot
         if (!export_started) begin
           if (export_port.start_ready) begin
             export_started <= 1'b1;
-          end else if (csr.soft_reset) begin
+          end else if (soft_reset) begin
             owner <= OwnerFree;
           end
         end else begin
-          if (csr.soft_reset) begin
+          if (soft_reset) begin
             export_zero <= 1'b1;
           end
           if (export_port.done || export_port.error) begin
@@ -419,7 +446,7 @@ module chp_snapshot
 
   // Settings, sticky bits and the interrupt cause
   always_ff @(posedge clk) begin
-    if (rst || csr.soft_reset) begin
+    if (rst || soft_reset) begin
       error <= '0;
       events <= '0;
       irq_enable <= '0;
@@ -431,25 +458,25 @@ module chp_snapshot
       csr.interrupt <= 1'b0;
     end else begin
       if (write && offset == SnapError) begin
-        error <= (error & ~csr.write_data[SnapErrorBits-1:0]) | error_set;
+        error <= (error & ~window_data[SnapErrorBits-1:0]) | error_set;
       end else begin
         error <= error | error_set;
       end
       if (write && offset == SnapEvents) begin
-        events <= (events & ~csr.write_data[SnapEventBits-1:0]) | event_set;
+        events <= (events & ~window_data[SnapEventBits-1:0]) | event_set;
       end else begin
         events <= events | event_set;
       end
       if (write) begin
         case (offset)
-          SnapIrqEnable: irq_enable <= csr.write_data[SnapErrorBits-1:0];
-          SnapCaptureControl: antenna <= NumAntennas > 1 ? csr.write_data[0] : 1'b0;
-          SnapCaptureLength: capture_length <= csr.write_data[LengthWidth-1:0];
-          SnapExportAddrLo: export_address[31:0] <= csr.write_data;
+          SnapIrqEnable: irq_enable <= window_data[SnapErrorBits-1:0];
+          SnapCaptureControl: antenna <= NumAntennas > 1 ? window_data[0] : 1'b0;
+          SnapCaptureLength: capture_length <= window_data[LengthWidth-1:0];
+          SnapExportAddrLo: export_address[31:0] <= window_data;
           SnapExportAddrHi:
-          export_address[MasterAddrWidth-1:32] <= csr.write_data[MasterAddrWidth-33:0];
-          SnapExportFirst: export_first <= csr.write_data[13:0];
-          SnapExportWords: export_words <= csr.write_data[14:0];
+          export_address[MasterAddrWidth-1:32] <= window_data[MasterAddrWidth-33:0];
+          SnapExportFirst: export_first <= window_data[13:0];
+          SnapExportWords: export_words <= window_data[14:0];
           default: ;
         endcase
       end
@@ -458,19 +485,19 @@ module chp_snapshot
     end
   end
 
-  // Answer every request on the next cycle, with an error while in soft reset
+  // Answer every request in the cycle after its register, with an error while in soft reset
   always_ff @(posedge clk) begin
     if (rst) begin
       csr.response <= 1'b0;
     end else begin
-      csr.response <= csr.request;
+      csr.response <= window_request;
     end
   end
 
   always_ff @(posedge clk) begin
     csr.read_data <= read_value;
-    csr.error <= csr.soft_reset
-                 || (csr.write ? csr.write_strobe != FullWord || !writable : !read_valid);
+    csr.error <= soft_reset
+                 || (window_write ? window_strobe != FullWord || !writable : !read_valid);
   end
 
 endmodule
