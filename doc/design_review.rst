@@ -451,6 +451,149 @@ reaches the same case, marked "in CI".
        decision chain from its stage registers is too long for one cycle, listed in the README),
        ``seq_random``, ``loop_commit_window`` (a write in the take cycle now applies to the job),
        ``loop_function``
+   * - TR-28
+     - ``make synth`` of the single build missed setup at the slow corner after ``repair_design`` by
+       2.894 ns on 363 sequencer endpoints, and the dual build by 0.880 ns on the same chain. It ran
+       from the stage registers through the timeout compares, ``chp_seq_decide`` and the write-back
+       and anchor decisions into the anchor store and its valid flags (14.35 ns in 12.22 ns). The FEC
+       unit's layout missed setup by 0.516 ns from ``csr.soft_reset`` into a FIFO macro, and the
+       snapshot layout's worst path started at a window input.
+     - high
+     - The sequencer registers its decision and writes it back in a fourth cycle of the task, and
+       the next task is issued only after that (sequencer document). The FEC unit registers its soft
+       reset and enables its FIFO macro without the flush. The snapshot memory registers its window
+       accesses and soft reset, so the window answers two cycles after a request.
+     - ``make synth`` of both builds (physical document), ``dv/seq/tests.txt``, ``track_load48``,
+       ``cascade_load48`` (in CI ``track_load48``), ``fec_soft_reset_midtraffic``,
+       ``acq_snapshot_soft_reset``, ``make formal`` (``snapshot_owner``)
+   * - TR-29
+     - Every source but the sequencer presented its record without waiting, and the round-robin mover
+       could leave a landing register full for 56 cycles while the time base and the IDU present one
+       every 32. 48 dumps on one sample with every other source active at once dropped dump records
+       while the AXI slave took every beat at once.
+     - high
+     - Each landing register has a countdown of its source's spacing. The mover takes the register
+       with the least time left, and serves late registers (overdue, or refilled before their
+       spacing) round robin, so a flood still gives every source its share. The sequencer's region is
+       written last unless it is full. The regions hold 10 records. The bound and its arithmetic for
+       both builds are in the DMA document (Spacing of the sources), and the records checker asserts
+       that no landing register passes its deadline while the sources keep their spacings.
+     - ``dma_unit_rates``, ``dma_unit_rates_slow``, ``dma_unit_saturation``, ``top_record_burst``
+       (all seven sources in the same few thousand cycles, every drop counter at zero, every record in
+       its ring in the model's order), ``top_record_burst_slow_memory`` (memory ready 12 % of cycles,
+       drops equal to the counters; in CI ``top_record_burst``)
+   * - TR-30
+     - Each abort and restart of a channel whose place still waited in the loop engine's order FIFO
+       (96 entries) pushed a second place, and the FIFO took a push without looking at its ready.
+       About 50 restarts behind long jobs filled it, and the seed of an idle channel started then was
+       lost, so its start never completed.
+     - high
+     - A channel takes a place in the order FIFO only while it holds none and keeps it until the
+       place is popped. A job stored meanwhile runs at that place. The FIFO has one place per channel
+       (loop document, Jobs), and the queue checker asserts that its count equals the placed channels
+       and that no push meets a full FIFO. The lint waiver of the unread ``order_count`` now gives
+       this reason.
+     - ``loop_queue_aborts`` (stopped at ``a_order_room`` on the earlier RTL, and without that
+       assertion eight seeds never ran), ``loop_function``, ``make lint``
+   * - TR-31
+     - A retask whose start sample had passed when the old task stopped reported its switch with
+       ``started`` = 0 and the next task number. The IDU and the loop engine took it for an ordinary
+       commit and waited for a dump or a job of the new generation, which the idle channel never
+       brings, so ``ChannelCommitBit`` stayed set and every later command of the channel queued for
+       ever.
+     - high
+     - The IDU keeps the task number of each start, and the loop engine the low bit of each switch's
+       task number. Both report done at once for a switch without a start that changes the task
+       number (tracking document and loop document, Commits and aborts).
+     - ``idu_stopped_retask``, ``loop_stopped_retask``, ``top_retask_passed_start`` (a retask 200
+       samples ahead, then a start that must run, dumps against the model)
+   * - TR-32
+     - A start with loop type 4 to 7, from ``PageLoopCtrl`` or a stage override, ended its seed job in
+       decode but still made the task the owner. A later loop-group commit to a type of 0 to 3 ran on
+       an earlier task's state or on words never written since reset.
+     - high
+     - A seed job counts as supported whatever the loop type (loop document, Programs).
+     - ``loop_seed_types`` (starts on types 4 to 7, then a commit to each of types 0 to 3, every job
+       against the model)
+   * - TR-33
+     - Stale and unsupported jobs with ``LoopRecord`` offered their record about 6 cycles after the
+       previous one, and back-to-back program jobs 57 to 62 cycles apart, against the 64 cycles that
+       the DMA document gives for the loop source. Four channels on one short code lost every second
+       loop record while the AXI slave kept up.
+     - medium
+     - The loop sequencer counts cycles since the last record, and a job with a record waits before
+       its end until 64 cycles have passed (loop document, Loop records). Jobs without a record never
+       wait.
+     - ``loop_record_spacing``, every ``tb_loop`` test (spacing checked on every record),
+       ``top_loop_records_short_code``, ``loop_load`` (3,176 cycles against 4,092)
+   * - TR-34
+     - On a code of a few hundred chips an ordinary correlator-group commit fired
+       ``chp_loop_checker.a_switch_before_take``, because the checker tied a switch to a packet by a
+       window of 40,000 cycles after the take.
+     - medium
+     - ``chp_loop_switch_checker``, bound to ``chp_core``, relates each switch to the packet's own
+       boundary by the epoch of the first dump of the new generation (loop document, Next interval).
+     - ``track_short_code_commit``, ``retune_kalman_length``, ``retune_nh20_commit``
+   * - TR-35
+     - With 48 channels on a 64-chip code the dumps overrun as the correlator document specifies, but
+       ``no_dump_overrun``, ``dump_order``, ``dump_consumed_in_order`` and ``dump_held_once`` each
+       stopped the run.
+     - medium
+     - The checkers accept a dump that the overrun counter counts, and keep the strict order for every
+       dump within the drain bound (correlator document, Drain bound: 1,536 cycles, 192 chips at 48
+       channels). The proofs keep the strict invariant.
+     - ``corr_array_overrun``, ``corr_array_overrun_bound`` (no drop at 192 chips, drops counted at
+       191), ``top_dump_overrun``, ``make formal``
+   * - TR-36
+     - After 256 aborts a channel's task number came back to 0, and ``chp_corr_checker.dump_order``
+       fired at the first dump of the returning task.
+     - low
+     - The checker forgets a channel's last dump at every start and abort.
+     - ``corr_array_task_wrap``, ``top_abort_task_wrap``
+   * - TR-37
+     - ``syn/constraint.sdc`` declared every path from ``rst_n`` and ``time_mark`` false, so no run
+       bounded the route to the first flop of ``chp_reset_sync`` or ``chp_sync``, although the time
+       base document times a mark edge two to three cycles after it reaches the pin.
+     - medium
+     - In a run of a whole build both ports take an input delay of zero and a maximum delay of one
+       clock period to the synchronizer's first flop, clock latency left out, with no hold check. Unit
+       runs keep every port synchronous (physical document).
+     - ``make synth``, which prints both paths with their slack and fails if either is missing
+   * - TR-38
+     - In the dual build a pair record leaves the IDU 36 cycles after its dump and can follow the
+       dump record of the next dump by one cycle, which the dump source's single landing register
+       could not take, so one of the two was dropped while the AXI slave kept up.
+     - high
+     - The dump source has a second landing register in the dual build. A pair record moves in four
+       beats, because beats 4 to 7 of its format are zero, and the dump region holds 16 records (DMA
+       document, Spacing of the sources).
+     - ``dma_unit_dual_rates``, ``dma_unit_dual_random``, ``dma_unit_dual_saturation``,
+       ``heading_pair_move``, ``top_dual_pair_commit``
+   * - TR-39
+     - A paired slave never reports a switch, so the abort mark that the pairing abort set stayed, and
+       every dump and measurement record of the slave was discarded while the pair lasted. An abort of
+       the slave alone left the same mark.
+     - high
+     - A record with the slave bit is discarded only until the DMA acknowledges the abort of its
+       channel. Records held at the abort are still discarded, because the acknowledge waits for them
+       (DMA document, Channel commits and aborts).
+     - ``dma_unit_slave``, ``top_dual_slave_records`` (pairing start with dump records and epochs, then
+       an abort of the slave alone, every slave record against the model), ``top_abort_slave``,
+       ``top_abort_pair``
+   * - TR-40
+     - A handoff from a host, named or narrow-search result with code phase q other than 0 started
+       the channel \|2q − L\| chips from the signal with the code interpolation inverted. The
+       acquisition engine reports the snapshot sample that matches chip 0 best, and the handoff read
+       ``lag`` as the chip of the signal at the snapshot time. The cascade tests built their results
+       from the satellite's true chip and did not see it.
+     - high
+     - ``lag`` is the acquisition's q from the engine through the sequencer to the handoff. The
+       handoff takes the chip at the snapshot time from L − q and the decimation filter's delay, and
+       reads the early sum (q − 1) as the later chip. The anchor poses as a search of a snapshot taken
+       at its own sample (acquisition, sequencer and loop documents, Handoff).
+     - ``top_search_handoff`` (capture, a real search of one bin and one block, a host handoff, the
+       start within 0.25 chip of the satellite and closer than the search grid), ``loop_handoff``,
+       ``cascade_track_short``
    * - VR-5
      - With a 20 ms pull-in, channel 5's narrow search request waited behind channel 3's search,
        which the acquisition document allows, and ``cascade_nh20_timeout`` checked the requests 1 ms
@@ -469,3 +612,14 @@ reaches the same case, marked "in CI".
        waits for the channel's commit to complete after the release and then allows one start lead
        for the carrier write (sequencer document, Handoff start).
      - ``top_search_cancel``, ``top_search_tag``
+   * - VR-7
+     - ``top_record_burst`` wrote 12 host handoff commands within a few hundred cycles and saw 8
+       refused, and it toggled ``time_mark`` every 32 cycles and lost an event record. The register
+       table did not say that a command written while one is held is refused, and the interface
+       document gave no spacing for time-mark edges.
+     - low
+     - The ``SeqCommand`` row says that the engine holds one command and refuses a command written
+       meanwhile. The ``time_mark`` row asks for captured edges at least 1,024 cycles apart. The test
+       checks the records of the commands that are taken, which the refusals do not change, and spaces
+       its marks 1,024 cycles apart.
+     - ``top_record_burst``
