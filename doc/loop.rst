@@ -821,14 +821,15 @@ The acquisition result is read as follows.
      - Power at ``q`` in the bins 250 Hz below and above the peak's bin
 
 The program works in chips of the signal. Snapshot sample m holds the decimation filter's output
-centred 1.5 samples before receiver sample ``snapshot_time + 2m`` (front-end document,
-Decimation), so the epoch at snapshot sample ``q`` puts the signal at chip
-``c = (10,230 - q + 0.75) mod 10,230`` at ``snapshot_time``. An epoch one sample later means a
-chip one lower, so ``late_power`` is the power at chip ``c - 1`` and ``early_power`` the power at
-chip ``c + 1``. A result with all five powers equal interpolates nothing, so its start phase is
-``c`` propagated at the bin frequency. The sequencer's anchor, whose time is a full-rate sample at
-the epoch, sets its powers so that the interpolation takes the 0.75 chip back (sequencer document,
-Anchor and reacquisition).
+centred 1.5 samples (0.75 chip) before receiver sample ``snapshot_time + 2m`` (front-end
+document, Decimation). The replica holds one sample a chip, so sample ``q`` matches chip 0 best
+when its centre sits in the middle of chip 0, half a chip past the code epoch. The peak at ``q``
+therefore puts the signal at chip ``c = (10,230 - q + 1.25) mod 10,230`` at ``snapshot_time``. A
+peak one sample later means a chip one lower, so ``late_power`` is the power at chip ``c - 1``
+and ``early_power`` the power at chip ``c + 1``. A result with all five powers equal interpolates
+nothing, so its start phase is ``c`` propagated at the bin frequency. The sequencer's anchor, whose
+time is a full-rate sample at the epoch, poses as the search of a snapshot taken at that sample
+(sequencer document, Anchor and reacquisition).
 
 Interpolation
 ~~~~~~~~~~~~~
@@ -860,7 +861,7 @@ The integer stage reduces ``N`` modulo 20,460 samples (two code periods of sampl
 period of chips) by ten conditional subtractions of 20,460 × 2^k for k = 9 down to 0, so
 ``m = N mod 20,460`` needs no divider. The whole chips at the start are
 ``c0 = (10,230 - q) + floor(m / 2)``. The float program adds the rest as ``h``, which is the
-0.75 chip of the decimation filter plus half a chip when ``N`` is odd (0.75 or 1.25).
+1.25 chips of ``c`` plus half a chip when ``N`` is odd (1.25 or 1.75).
 
 The float program reads the powers as ``y = float(power >> 1)``, with ``yE`` from ``late_power``
 (chip ``c - 1``), ``yL`` from ``early_power`` (chip ``c + 1``), ``yP`` from ``peak_power`` and

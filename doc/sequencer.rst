@@ -410,13 +410,14 @@ Anchor and reacquisition
 While a channel is in tracking with no required lock flag clear, the sequencer records its anchor:
 the ``sample_time`` of each of its dumps, where the code is at chip 0 within half a chip, and the
 carrier word of each of its rate writes. A reacquisition hands off from the anchor with an
-acquisition result of ``named_channel`` 1, ``snapshot_time`` = anchor sample, ``lag`` 0 (the
-code epoch falls on the anchor sample), ``carrier_freq`` = anchor carrier word, ``peak_power`` 2,
-``early_power`` 0, ``late_power`` 6, ``below_power`` and ``above_power`` 1, and ``floor_power``
-0. The handoff program adds 0.75 chip for the delay of the decimation filter (loop document,
-Handoff), which a dump's sample time does not have. These powers interpolate the code by -0.75
-chip and the Doppler by 0, so the anchor sample stays at chip 0. The handoff program then
-propagates the code from the anchor to the start sample like any other result. The anchor is valid
+acquisition result of ``named_channel`` 1, ``snapshot_time`` = anchor sample, ``lag`` 1,
+``carrier_freq`` = anchor carrier word, ``peak_power`` 6, ``early_power`` 0, ``late_power`` 2,
+``below_power`` and ``above_power`` 1, and ``floor_power`` 0. This is what a search of a snapshot
+taken at the anchor sample would report. Its samples are centred 0.75 chip before their receiver
+times (loop document, Handoff), so the middle of chip 0 lies 0.25 sample past snapshot sample 1,
+and these powers interpolate the code by -0.25 chip and the Doppler by 0. The anchor sample
+therefore stays at chip 0, and the handoff program propagates the code from it to the start sample
+like any other result. The anchor is valid
 once the channel has recorded both parts since its last handoff from a host command or a named
 result, which forgets the anchor of the previous task.
 

@@ -551,7 +551,8 @@ package chp_acq_tests;
     return (CodeLength - int'($floor(into))) % CodeLength;
   endfunction
 
-  // Lag of the satellite's code epoch in a capture, in chips, before rounding
+  // Snapshot position of the satellite's code epoch, where a filter centre meets the start of chip 0.
+  // The search peaks at the sample nearest half a sample past it.
   function automatic real capture_lag(chp_satellite satellite, logic [63:0] capture_time, longint offset);
     real chips = satellite.code_phase_at(longint'(capture_time) + offset) - 0.75;
     real into = chips - real'(CodeLength) * $floor(chips / real'(CodeLength));

@@ -378,18 +378,18 @@ module tb_cascade
     return 32'(longint'(100_000.0 * amplitude * amplitude + 0.5));
   endfunction
 
-  // Search result from the satellite's truth: the snapshot sample of the code epoch rounded to a
-  // sample, with snapshot sample m centred on the chip 0.75 before the one at receiver time
-  // snapshot + 2m, the true Doppler a given distance above the bin centre, and noise-free powers
+  // Search result from the satellite's truth: the snapshot sample centred mid-chip on chip 0
+  // rounded to a sample, with snapshot sample m centred on the chip 0.75 before the one at receiver
+  // time snapshot + 2m, the true Doppler a given distance above the bin centre, and noise-free powers
   // of the triangular code correlation and of a 1 ms coherent block in the neighbouring lags and
   // half bins
   function automatic acq_result_t search_result(int channel, chp_satellite sat, longint snapshot,
                                                 real bin_miss_hz);
     acq_result_t result = '0;
     real chips = sat.code_phase_at(snapshot + offset);
-    real epoch_sample = 0.75 - chips - $floor((0.75 - chips) / real'(CodeLength)) * real'(CodeLength);
-    longint lag = longint'($floor(epoch_sample + 0.5));
-    real delta = epoch_sample - real'(lag);
+    real peak_sample = 1.25 - chips - $floor((1.25 - chips) / real'(CodeLength)) * real'(CodeLength);
+    longint lag = longint'($floor(peak_sample + 0.5));
+    real delta = peak_sample - real'(lag);
     real code[3] = '{triangle(-1.0 - delta), triangle(delta), triangle(1.0 - delta)};
     real doppler[3];
 
@@ -425,8 +425,8 @@ module tb_cascade
   localparam fp32_t KTwo24 = 32'h4B80_0000;
   localparam fp32_t KCodeLength = 32'h461F_D800;
   localparam fp32_t KOne = 32'h3F80_0000;
-  localparam fp32_t KLeadEven = 32'h3F40_0000;
-  localparam fp32_t KLeadOdd = 32'h3FA0_0000;
+  localparam fp32_t KLeadEven = 32'h3FA0_0000;
+  localparam fp32_t KLeadOdd = 32'h3FE0_0000;
   localparam longint PeriodSamples = 20_460;
   localparam longint Two24 = 64'd1 << 24;
 
@@ -1002,8 +1002,8 @@ module tb_cascade
       real into_epoch = chips - $floor(chips / real'(CodeLength) + 0.5) * real'(CodeLength);
       chp_report::info(test_name, $sformatf("anchor at sample %0d, %0.3f chips from the satellite's epoch",
                                             anchor.snapshot_time, into_epoch));
-      check(anchor.named_channel && anchor.lag == 0 && anchor.peak_power == 2 && anchor.early_power == 0 &&
-            anchor.late_power == 6 && anchor.below_power == 1 && anchor.above_power == 1 &&
+      check(anchor.named_channel && anchor.lag == 1 && anchor.peak_power == 6 && anchor.early_power == 0 &&
+            anchor.late_power == 2 && anchor.below_power == 1 && anchor.above_power == 1 &&
             anchor.floor_power == 0, "anchor result fields differ from the sequencer document");
       check(into_epoch > -0.5 && into_epoch < 0.5, "anchor more than half a chip off the satellite's code epoch");
     end
@@ -1136,12 +1136,12 @@ module tb_cascade
       acq_result_t result = '0;
       real doppler = -4_000.0 + 170.0 * real'(channel);
       real rate = (ChipRateHz + doppler / CarrierCyclesPerChip) / SampleRateHz;
-      real epoch_sample = real'(start - snapshot) * rate + 0.75;
-      epoch_sample = epoch_sample - $floor(epoch_sample / real'(CodeLength)) * real'(CodeLength);
+      real peak_sample = real'(start - snapshot) * rate + 1.25;
+      peak_sample = peak_sample - $floor(peak_sample / real'(CodeLength)) * real'(CodeLength);
       result.named_channel = 1'b1;
       result.channel = channel_t'(channel);
       result.snapshot_time = rx_time_t'(snapshot);
-      result.lag = LagWidth'(longint'($floor(epoch_sample + 0.5)) % CodeLength);
+      result.lag = LagWidth'(longint'($floor(peak_sample + 0.5)) % CodeLength);
       result.carrier_freq = carrier_word(doppler);
       result.peak_power = 32'd1;
       result.early_power = 32'd1;

@@ -393,8 +393,8 @@ package loop_model_pkg;
   localparam word_t ConstCodeRate = 32'h3FE9_A67B;
   localparam word_t ConstCodeChips = 32'h461F_D800;
   localparam word_t ConstOne = 32'h3F80_0000;
-  localparam word_t ConstLeadEven = 32'h3F40_0000;
-  localparam word_t ConstLeadOdd = 32'h3FA0_0000;
+  localparam word_t ConstLeadEven = 32'h3FA0_0000;
+  localparam word_t ConstLeadOdd = 32'h3FE0_0000;
 
   function automatic word_t power_float(logic [31:0] power);
     return from_integer({1'b0, power[31:1]}, 1'b0);

@@ -44,14 +44,14 @@ function automatic real triangle(real offset);
 endfunction
 
 // Build an acquisition result of a signal at code phase phase_chips and Doppler doppler_hz. The
-// search reports the snapshot sample of the code epoch and its sums one sample before and after
-// it, with snapshot sample m centred on the chip 0.75 before the one at receiver time snapshot + 2m.
+// search peaks where a snapshot sample is centred mid-chip on chip 0, and snapshot sample m is
+// centred on the chip 0.75 before the one at receiver time snapshot + 2m.
 function automatic handoff_request_t model_request(real phase_chips, real bin_hz, real doppler_hz,
                                                    longint unsigned snapshot,
                                                    longint unsigned elapsed, real scale);
   handoff_request_t request;
   int lag;
-  real epoch_sample;
+  real peak_sample;
   real offset;
   real frequency[3];
   request = '0;
@@ -60,10 +60,10 @@ function automatic handoff_request_t model_request(real phase_chips, real bin_hz
   request.start_time = snapshot + elapsed;
   request.result.named_channel = 1'b1;
   request.result.snapshot_time = snapshot;
-  epoch_sample = real'(CodeLength) - phase_chips + 0.75;
-  epoch_sample = epoch_sample - real'(CodeLength) * $floor(epoch_sample / real'(CodeLength));
-  lag = int'($floor(epoch_sample + 0.5));
-  offset = epoch_sample - real'(lag);
+  peak_sample = real'(CodeLength) - phase_chips + 1.25;
+  peak_sample = peak_sample - real'(CodeLength) * $floor(peak_sample / real'(CodeLength));
+  lag = int'($floor(peak_sample + 0.5));
+  offset = peak_sample - real'(lag);
   lag = lag % int'(CodeLength);
   request.result.lag = LagWidth'(lag);
   request.result.carrier_freq = 32'(longint'($floor(bin_hz * 4294967296.0 / SampleRate + 0.5)));
@@ -165,10 +165,10 @@ task automatic run_handoff();
     handoff_result_t answer;
     real chips_per_sample, start_phase, code_error;
     request = model_request(0.0, 1500.0, 1500.0, 64'd1_000_000, 64'd511_500, 1.0e6);
-    request.result.lag = '0;
-    request.result.peak_power = 32'd2;
+    request.result.lag = LagWidth'(1);
+    request.result.peak_power = 32'd6;
     request.result.early_power = 32'd0;
-    request.result.late_power = 32'd6;
+    request.result.late_power = 32'd2;
     request.result.below_power = 32'd1;
     request.result.above_power = 32'd1;
     answer = handoff_reference(request);

@@ -310,6 +310,7 @@ package chp_search_tests;
       float_result_t float_result;
       logic [7:0] bytes[$];
       real true_lag;
+      real middle;
       int true_phase;
       int phase;
       int bin;
@@ -320,11 +321,17 @@ package chp_search_tests;
       acq.run_search(0, label, result);
       acq.check_records(result, 0, label);
 
-      // Take either lag around the true code phase, because the code Doppler moves the chips off
-      // the sample centres between the centring and the capture
+      // Expect the sample whose filter centre lies nearest the middle of chip 0. Take its neighbour
+      // too when the middle is more than 0.2 sample off, because the two tie on the front-end model's
+      // half-chip steps from 0.25 sample on.
       true_lag = capture_lag(satellite, acq.capture_time, acq.corr.offset);
-      true_phase = int'($floor(true_lag)) % CodeLength;
-      if (int'(result.lag[0][13:0]) == (true_phase + 1) % CodeLength) true_phase = (true_phase + 1) % CodeLength;
+      middle = true_lag + 0.5;
+      true_phase = int'($floor(middle + 0.5));
+      if (middle - real'(true_phase) > 0.2 && int'(result.lag[0][13:0]) == (true_phase + 1) % CodeLength)
+        true_phase++;
+      if (real'(true_phase) - middle > 0.2 && int'(result.lag[0][13:0]) == (true_phase + CodeLength - 1) % CodeLength)
+        true_phase--;
+      true_phase = (true_phase + CodeLength) % CodeLength;
       if (with_float) begin
         acq.export_snapshot(bytes);
         acq.float_search(satellite.prn, bytes, "host", float_result);
@@ -592,7 +599,9 @@ package chp_search_tests;
     start_words_watch words = new(bench.channel);
     acq_result_regs_t result;
     real off_grid = 0.45 + 0.1 * chp_random::uniform();
-    real grid_distance = off_grid < 0.5 ? off_grid : 1.0 - off_grid;
+    real grid_distance;
+    real true_lag;
+    real placed;
     longint centre;
     longint start_sample;
     real chips;
@@ -632,8 +641,9 @@ package chp_search_tests;
     bench.write_seq(SeqControl, 32'd0);
     bench.write_seq(SeqStatus, 32'hFFFF_FFFF);
 
-    // Place the chips off the grid of the decimated samples just before the capture
-    centre = (longint'(bench.acq.corr.now()) + 2_000) & ~longint'(1);
+    // Place the decimation filter centres off_grid into a chip just before the capture. A capture
+    // starts on an odd receiver sample, and each centre lies 1.5 samples before its sample.
+    centre = (longint'(bench.acq.corr.now()) + 2_000) | longint'(1);
     chips = bench.satellite.code_phase_at(centre + bench.acq.corr.offset);
     bench.satellite.code_phase_chips += 0.75 + off_grid - (chips - $floor(chips));
     chp_report::info(name, $sformatf(
@@ -647,9 +657,16 @@ package chp_search_tests;
     bench.acq.load_code(bench.satellite.prn, "host search");
     bench.acq.finish_capture();
     bench.host_search("host search", -1, 0, result);
+    true_lag = capture_lag(bench.satellite, bench.acq.capture_time, bench.acq.corr.offset);
     chp_report::info(name, $sformatf("result: lag word 0x%08h, power %0d, early %0d, late %0d, true lag %.3f",
-                                     result.lag[0], result.power[0], result.early[0], result.late[0],
-                                     capture_lag(bench.satellite, bench.acq.capture_time, bench.acq.corr.offset)));
+                                     result.lag[0], result.power[0], result.early[0], result.late[0], true_lag));
+
+    // Check that the capture kept the placement, and take the grid distance from its code epoch
+    placed = $ceil(true_lag) - true_lag;
+    grid_distance = placed < 0.5 ? placed : 1.0 - placed;
+    bench.check(placed - off_grid < 0.01 && off_grid - placed < 0.01, $sformatf(
+                "capture at sample %0d has its filter centres %.3f chip into a chip, placed at %.3f",
+                bench.acq.capture_time, placed, off_grid));
 
     // Hand the channel off from the held result
     mark = bench.stages.changes.size();

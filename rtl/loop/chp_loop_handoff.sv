@@ -41,10 +41,10 @@ module chp_loop_handoff
   localparam logic [LeftChipWidth-1:0] PeriodChips = LeftChipWidth'(CodeLength);
   localparam logic [ElapsedWidth-1:0] SamplesPerPeriod = ElapsedWidth'(2 * CodeLength);
 
-  // The decimation filter centres snapshot sample m 1.5 samples before its receiver time, so the
-  // chip at the snapshot time is 0.75 chip past the one its epoch sample gives
-  localparam float_t LeadEven = 32'h3F40_0000;
-  localparam float_t LeadOdd = 32'h3FA0_0000;
+  // Snapshot sample q matches chip 0 best when its decimation filter centre, 1.5 samples before
+  // its receiver time, sits mid-chip, so the chip at the snapshot time is 1.25 past L - q
+  localparam float_t LeadEven = 32'h3FA0_0000;
+  localparam float_t LeadOdd = 32'h3FE0_0000;
 
   typedef enum logic [2:0] {
     HandoffIdle,

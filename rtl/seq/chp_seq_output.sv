@@ -88,9 +88,9 @@ module chp_seq_output
   end
 
   // Build a handoff request from its registers and from the held result and anchor time, which the
-  // engine keeps unchanged while the request waits. The anchor's powers interpolate the code back by
-  // the 0.75 chip that the handoff adds for the decimation filter, because a dump's sample time is
-  // a full-rate sample.
+  // engine keeps unchanged while the request waits. The anchor poses as a search of a snapshot
+  // taken at its sample, whose best match to chip 0 lies 0.25 sample past snapshot sample 1, so the
+  // handoff lands on chip 0 at the anchor sample.
   always_comb begin
     handoff_requests.payload.channel = handoff_channel;
     handoff_requests.payload.task_num = handoff_task;
@@ -100,10 +100,11 @@ module chp_seq_output
       handoff_requests.payload.result.named_channel = 1'b1;
       handoff_requests.payload.result.channel = handoff_channel;
       handoff_requests.payload.result.snapshot_time = anchor_time;
+      handoff_requests.payload.result.lag = LagWidth'(1);
       handoff_requests.payload.result.carrier_freq = handoff_anchor_freq;
-      handoff_requests.payload.result.peak_power = 32'd2;
+      handoff_requests.payload.result.peak_power = 32'd6;
       handoff_requests.payload.result.early_power = 32'd0;
-      handoff_requests.payload.result.late_power = 32'd6;
+      handoff_requests.payload.result.late_power = 32'd2;
       handoff_requests.payload.result.below_power = 32'd1;
       handoff_requests.payload.result.above_power = 32'd1;
     end else begin
