@@ -31,7 +31,7 @@ dual-antenna build (`chp_l5_dual_top`) around one core.
 | Symbol and FEC unit | `chp_fec` | Per-channel soft-symbol FIFOs with pair alignment on the NH20 flag, one shared soft-decision Viterbi decoder for the K = 7 rate 1/2 code with loadable polynomials, per-channel bit buffers and bit-stream records |
 | Time base | `chp_timebase` | 64-bit receiver time in samples, measurement epochs at 1 to 100 Hz, measurement records, PPS, time-mark capture |
 | Register file | `chp_regs` | AXI4-Lite slave, shadow pages in SRAM initialized after reset, commits with field owners, groups, generations, queueing, page lock, start, retask and abort, sequencer commits, unit windows answered within a bounded time |
-| Record DMA | `chp_dma` | Seven record sources with landing registers and one SRAM record buffer, four host rings, 64-bit INCR bursts of up to 16 beats that never cross 4 KB, several writes outstanding, snapshot export, error stop, abort drops, soft reset |
+| Record DMA | `chp_dma` | Seven record sources with landing registers (a second one for the dump source in the dual build), a mover by deadline with late registers served round robin, one SRAM record buffer, four host rings, 64-bit INCR bursts of up to 16 beats that never cross 4 KB, several writes outstanding, snapshot export, error stop, abort drops, soft reset |
 
 RAMs sit behind `chp_ram_1p` or `chp_ram_2p`, which map arrays over 4,096 bits to IHP SG13G2 SRAM
 macros (see `doc/memories.rst`). The correlator's configuration slots are in a slot RAM, but the
@@ -170,9 +170,10 @@ Each figure names the make target that measured it. Targets are the requirements
 | Carrier NCO phase across a switch between PLL and Kalman filter, both ways | 1 LSB | 0 LSB | `make jitter` |
 | Longest Kalman step, start to rate write; 48 Kalman steps of 1 ms arriving together | 1,200 cycles; 1 ms | 506 cycles (550 with the switch program); 25,843 cycles (32 % of 1 ms) | `make test` (`loop_load`) |
 | Longest FLL/PLL/DLL job, start to rate write | 64 cycles | 60 cycles | `make test` (`loop_function`) |
-| 48 channels in 1 ms FLL pull-in, dumps on one sample, worst write-back after its dump | 4,092 cycles (50 µs), none missed | 2,893 cycles (35.3 µs), none missed; 2,946 cycles with a handoff job just ahead on the loop engine's testbench | `make test` (`track_load48`, `loop_load`) |
-| Handoff error against the true code phase and Doppler, 400 random cases | 0.25 chip, 25 Hz (loop document) | 0.130 chip, 0.689 Hz | `make test` (`loop_handoff`) |
+| 48 channels in 1 ms FLL pull-in, dumps on one sample, worst write-back after its dump | 4,092 cycles (50 µs), none missed | 2,892 cycles (35.3 µs), none missed; 3,176 cycles with a handoff job just ahead and every channel's loop records on, on the loop engine's testbench | `make test` (`track_load48`, `loop_load`) |
+| Handoff error against the true code phase and Doppler, 400 random cases | 0.25 chip, 25 Hz (loop document) | 0.131 chip, 0.688 Hz | `make test` (`loop_handoff`) |
 | 48 dumps on one sample into a sink taking one every 32 cycles | no overrun | no overrun | `make test` (`corr_array_bunched`, `top_corr_all_channels`) |
+| Shortest code period at which 48 channels never overrun, sink taking one dump every 32 cycles | 192 chips (correlator document, Drain bound) | no drop at 192 chips, drops counted at 191 | `make test` (`corr_array_overrun_bound`) |
 | DLL discriminator at zero Doppler, 1/8-chip early-late spacing, over fractions 0.125 to 0.375 | no dead zone | (E−L)/(E+L) falls linearly from +0.143 to −0.143 | `make test` (`corr_array_dll_zero_doppler`) |
 | Latched code and carrier states against the model's integer states | equal | equal at every epoch of every test | `make test` (`top_latch_rollover`), `make regress` (`track_epochs`) |
 | Dumps, packets, rate writes and records of a closed loop against the model | bit-exact | bit-exact | `make test` (`cascade_track_short`, `retune_kalman_length`), `make regress` (`track_closed_loop`, `track_dual_closed_loop`) |
@@ -204,13 +205,13 @@ Each figure names the make target that measured it. Targets are the requirements
 | Setup at the slow corner after `repair_design`, without wires, full size | no negative slack | missed by 2.894 ns on 363 sequencer endpoints (390.4 ns in all); −3.166 ns on 1,510 endpoints before the sequencer's state register and the loop engine's registered slot lock | `make synth` |
 | Units within their standard-cell budgets at full size | every unit | 4 of 11; 1,088,670 standard cells in all (`doc/physical.rst`) | `make synth` |
 | Dual build at full size (`chp_l5_dual_top`, 12 slices): standard cells, and setup at the slow corner after `repair_design` without wires | no negative slack | 1,133,854 cells and 131 macros; met, worst slack +0.99 ns (loop engine handoff into its multiplier); Yosys took 2 h 8 min on a shared machine | `make synth SYNTH_TOP=chp_l5_dual_top` |
-| Standard cells of `chp_dma` at full size | 15,000 | 24,982 | `make synth_unit UNIT=chp_dma` |
-| Standard cells of `chp_loop` with the Kalman program at full size | 50,000 | 55,246 with the area cuts of the handoff unit, the control and the queue, and 58,271 with the spread of the proportional term alone (57,355 before both, 48,185 before the gain sets) | `make synth_unit UNIT=chp_loop` |
+| Standard cells of `chp_dma` at full size | 15,000 | 28,178, with the deadline mover and the slave marks (24,982 before) | `make synth_unit UNIT=chp_dma` |
+| Standard cells of `chp_loop` with the Kalman program at full size | 50,000 | 55,641 (7,268 flops) with one order-FIFO place per channel, the record spacing and the stop rule, against 55,744 for the same flow on the tree before them (the count moves by about 200 cells between runs) | `make synth_unit UNIT=chp_loop` |
 | Standard cells of `chp_idu` at full size | 40,000 | 90,868, with the CORDIC on eight stages passed twice (98,201 before) | `make synth_unit UNIT=chp_idu` |
 | Standard cells of `chp_acq` at full size | 60,000 | 174,129, of which 118,342 in the FFT (173,175 before the FFT's scaling bits were trimmed, with the same multiplier body mapped 97 cells larger) | `make synth_unit UNIT=chp_acq` |
 | Standard cells of one correlator slice | about 20,000 | 36,307 | `make synth_unit UNIT=chp_corr_slice` |
 | Standard cells of `chp_regs` at full size | 15,000 | 24,878 | `make synth_unit UNIT=chp_regs` |
-| Standard cells of `chp_seq` at full size | 15,000 | 14,915, with the record queue (the count moves by about 100 cells between runs of the same RTL) | `make synth_unit UNIT=chp_seq` |
+| Standard cells of `chp_seq` at full size | 15,000 | 15,773, with the registered decision (15,611 for the same flow on the tree before it; the count moves by about 100 cells between runs of the same RTL) | `make synth_unit UNIT=chp_seq` |
 | Synthesized netlist of the one-slice top: control outputs after reset from unknown values (Icarus), and `top_regs_reset` (Verilator) | every control output known; test passes | every control output known for 400 cycles; 271 accesses checked, passes | `make netlist` |
 | Layout of `chp_timebase` at full size: routed, router DRC, setup and hold at the slow and fast corners | all nets routed, no violation, no negative slack | 9,270 cells, 0 unrouted, 0 violations, setup +0.642 ns slow and +1.588 ns fast, hold +0.339 ns slow and +0.194 ns fast | `make pnr_unit UNIT=chp_timebase` |
 | Layout of `chp_fe` at full size: routed, router DRC, setup and hold at the slow and fast corners | all nets routed, no violation, no negative slack | 8,315 cells, 0 unrouted, 0 violations, setup +0.611 ns slow and +1.918 ns fast, hold +0.455 ns slow and +0.180 ns fast | `make pnr_unit UNIT=chp_fe` |
@@ -347,20 +348,19 @@ Known weaknesses:
 - A change from 20 ms back to 1 ms that does not meet the interval grid cannot use the wait rule,
   because the last 20 ms job runs before the switch. Aligning the correlator's NH20 hold with the
   integration unit's grid would cover it. `retune_kalman_length` holds all three locks through such
-  a return. The switch-order assertion of the loop checker assumes that the integration unit's
-  packets take less than about 40,000 cycles.
+  a return. The loop engine's switch-order check (`chp_loop_switch_checker`) skips a boundary whose
+  first dump of the new generation is lost to an overrun, and a packet that is taken only after its
+  channel's second generation change.
 - The global gain sets of the loop engine and the global Kalman parameters are not double-buffered,
   and nothing checks that a set is rewritten only while no stage selects it. A configuration write
   held for a running job's slot can stall the configuration bus for up to one Kalman step (about
   550 cycles). The Kalman prediction spans assume adjoining intervals, so an interval that the IDU
   discards leaves a gap that the span does not include.
-- The loop engine's order FIFO (96 entries for 48 channels) takes a seed without looking at its
-  ready, so a seed pushed while it is full would lose its entry and the job would never run. Filling
-  it needs about 48 stale entries from aborts while it is not popped, which no test reaches. The
-  queue checker asserts that no channel is pushed into a full order FIFO. `loop_jitter_short` draws
-  its noise from the generator that the SRAM models' random initial contents also use, so a RAM
-  macro added to `tb_loop` moves its 31 dB-Hz point (1.36 dB against its limit of 1.0 dB with an
-  order FIFO in a macro, which was therefore not kept).
+- `loop_jitter_short` draws its noise from the generator that the SRAM models' random initial
+  contents also use, so a RAM macro added to `tb_loop` moves its 31 dB-Hz point (1.36 dB against its
+  limit of 1.0 dB with an order FIFO in a macro, which was therefore not kept). A loop job that waits
+  for the 64-cycle record spacing holds its slot, so a configuration write to that slot can stall
+  for up to about 60 cycles.
 - `make synth_unit` reports no timing, so a path between units, or one inside a unit that only the
   full build times, is seen only by `make synth` (the sequencer and loop engine paths of review row
   TR-27 were found that way).
@@ -416,11 +416,16 @@ Known weaknesses:
   `make regress`; `retune_kalman_length` about 300 s is the longest of `make test`). The runner stops a test after one
   hour of wall time, which only a hung test reaches on this machine, and every test also ends at its
   own cycle watchdog.
-- The DMA takes one record per source into a landing register and needs up to 56 cycles to free it,
-  so every source but the sequencer must space its records. The acquisition engine sends its second
-  record 64 cycles after the first for this reason. The sequencer queues up to 64 records and holds
-  each until the DMA is ready, so it loses records only when more than 64 wait at once or the DMA is
-  in soft reset (`seq_record_burst`). Abort acknowledgements wait for the record buffer and the
+- Every record source but the sequencer must keep the spacing that the DMA document gives (Spacing
+  of the sources). Within those spacings, and with an AXI slave that keeps up, no record is dropped
+  and the sequencer's record is taken within 376 cycles. Time-mark edges must be at least 1,024
+  cycles apart, and nothing in the time base enforces it. In the dual build the mover has one cycle
+  to spare in a 65-cycle window, and that no region fills is shown by `dma_unit_dual_rates` (the dump
+  region peaked at 12 of 16) rather than by the arithmetic, which bounds the single build only. A
+  record of a paired slave built before its abort that reached the DMA after the abort's
+  acknowledge would be written, because both carry the master's task; no test produces one. The
+  sequencer queues up to 64 records and holds each until the DMA is ready, so it loses records only
+  when more than 64 wait at once or the DMA is in soft reset (`seq_record_burst`). Abort acknowledgements wait for the record buffer and the
   sequencer's record queue to drain, and can take longer than 50 µs under heavy backpressure. The
   landing registers also keep `chp_dma` over its budget, because a source presents a whole record
   in one cycle (`doc/dma.rst`, Area).
@@ -436,3 +441,20 @@ Known weaknesses:
   discriminators, and the lock detectors are smoothed variants of the standard ones (see
   `doc/tracking.rst`).
 - The code table in `dv/tests/cases` holds PRN 1 to 10 only.
+- The handoff's code centroid assumes a triangular correlation. On the front-end model's unfiltered
+  chips, sampled twice a chip, the search response is a staircase, and the handoff errs by 0.25 to
+  0.375 chip for about one placement in eight (the code epoch 0.125 to 0.25 sample from a snapshot
+  sample and the tie broken to the later sample), over the loop document's 0.25-chip budget. This
+  was worked out on a NumPy model of the chain, not simulated. `top_search_handoff` checks the
+  budget for a signal in the middle of a half-chip step only. The acquisition tests accept the
+  sample below or above the documented q where two samples tie.
+- In simulation, `dump_consumed_in_order` keeps the strict order only within the correlator
+  document's drain bound, so a sink that keeps a dump waiting more than 29 cycles excuses the dumps
+  it affects. The proofs keep the strict invariant.
+- A sequencer start on a running channel whose start sample passes while it waits for an NH20
+  boundary stops the old task. The commit completes, but the sequencer waits for the start until the
+  stage's timeout.
+- A narrow search request picks its carrier from the anchor's valid flag when it is decided, and
+  reads the anchor's frequency word one cycle later when it is issued. An anchor that became valid
+  between the two would give a stale word. Anchors are written within cycles of their dump and a
+  narrow search comes at least a millisecond after a loss, so no test reaches it.
