@@ -734,59 +734,26 @@ register the same way. A listing of every failing endpoint of the first run's ne
 (``report_checks`` with one path per endpoint, outside the make targets) found none outside the
 collector, so the NH20 and loop engine paths that failed two runs ago still pass.
 
-Runs on the final tree
-~~~~~~~~~~~~~~~~~~~~~~
+Runs on this release
+~~~~~~~~~~~~~~~~~~~~
 
-``make synth`` of the single build was run twice more at the end of this release, each pinned to
-one core that no other process used, while the other seven cores ran layouts and tests. The first
-run found setup missed in the sequencer and in the path from the loop engine into the register
-file. Both were changed in the RTL (design review, TR-27), and the second run, on the RTL of this
-release, timed them again. The missed endpoints were listed with ``report_checks`` with one path
-per endpoint on the same netlists, outside the make targets.
+``make synth`` of the single and of the dual build was run side by side on commit 6892e81, each with
+``SYN_CORES=2``. Later commits of the release change no synthesized RTL unless the README says
+otherwise. Yosys took 15 min 0 s (907 CPU seconds, 1.7 GB) for the single build and 15 min 23 s
+(929 CPU seconds, 1.7 GB) for the dual build, and each whole target took 19 minutes.
 
-.. list-table:: ``make synth`` on the final tree
-   :header-rows: 1
+After ``repair_design`` without wires, setup at the slow corner is met at every endpoint of both
+builds, with a total negative slack of 0. The worst slack is +1.461 ns in the single build and
++1.348 ns in the dual build, in both on paths into the DMA's record tags
+(``core/dma/records/tag``). The two asynchronous inputs meet their bound of one clock period:
+``rst_n`` to the first flop of ``chp_reset_sync`` with 12.018 ns of slack, and ``time_mark`` to the
+first flop of ``chp_sync`` with 11.829 ns (single) and 11.831 ns (dual).
 
-   * - Figure
-     - First run (commit 66f0294)
-     - Second run (RTL of this release)
-   * - Yosys, wall time and CPU seconds
-     - 32 min 43 s, 1,937 s
-     - 38 min 26 s, 2,289 s
-   * - Whole target, wall time
-     - 41 min 35 s
-     - 49 min 24 s
-   * - Peak memory of the target
-     - 7.2 GB
-     - 7.2 GB
-   * - Standard cells
-     - 1,096,144
-     - 1,088,670
-   * - Worst setup slack, slow corner, after ``repair_design`` without wires
-     - −3.166 ns
-     - −2.894 ns
-   * - Total negative slack
-     - −1,725.6 ns
-     - −390.4 ns
-   * - Failing endpoints
-     - 1,510: register file 930, sequencer 574, acquisition engine 6
-     - 363, all in the sequencer (anchor store 184, engine 171, registers 8)
-
-In the first run two paths started at an SRAM output, whose access takes 5.2 ns at the slow corner.
-The sequencer decided from its state SRAM's output in the same cycle, and the loop engine locked the
-slot of the job at its queue's head from its queue SRAM's output, which reached the configuration
-bus's ``ready`` and through it the register file's AXI decode. The sequencer now loads the state into
-a register first, and the loop engine locks the slot from registers one cycle after the take. The
-second run meets setup in the register file, the loop engine and the acquisition engine. In the
-sequencer the decision chain alone is still too long: from the stage registers (``limits``) through
-the timeout compares, ``chp_seq_decide`` and the engine's write-back and anchor decisions into the
-anchor store's enable and the anchor valid flags, 14.35 ns against 11.46 ns.
-
-The sequencer now registers its decision and writes it back in a cycle of its own (see the sequencer
-document, Timing and throughput). ``make synth_unit UNIT=chp_seq`` was run on the trees before and
-after that change, and setup at the slow corner was read from each netlist with ``repair_design`` and
-``report_checks`` without wires, outside the make targets, with the port delays of
-``syn/constraint.sdc``. ``make synth`` has not been run on the change.
+The sequencer's decision chain, which missed setup by 2.894 ns on the earlier tree, is split by the
+registered decision (design review, TR-28). ``make synth_unit UNIT=chp_seq`` was run on the trees
+before and after that change, and setup at the slow corner was read from each netlist with
+``repair_design`` and ``report_checks`` without wires, outside the make targets, with the port
+delays of ``syn/constraint.sdc``.
 
 .. list-table:: ``chp_seq`` alone (``make synth_unit``), setup at the slow corner without wires
    :header-rows: 1
@@ -808,174 +775,99 @@ after that change, and setup at the slow corner was read from each netlist with 
        write enable
      - 7.06 ns (+4.77 ns), from the stage registers into the decision register
 
-.. list-table:: Full-size synthesis of ``chp_l5_top`` on the RTL of this release (``make synth``)
+.. list-table:: Full-size synthesis of both builds on this release (``make synth``), standard cells
    :header-rows: 1
 
    * - Unit
-     - Standard cells
      - Budget
-     - Macros
-     - Flops
-   * - ``corr``
-     - 661,875
-     - 260,000
-     - 11
-     - 113,168
-   * - ``acq``
-     - 174,334
-     - 60,000
-     - 50
-     - 15,308
-   * - ``idu``
-     - 93,063
-     - 40,000
-     - 23
-     - 12,555
-   * - ``loop``
-     - 55,703
-     - 50,000
-     - 20
-     - 7,458
-   * - ``regs``
-     - 25,171
-     - 15,000
-     - 3
-     - 3,037
-   * - ``dma``
-     - 24,959
-     - 15,000
-     - 2
-     - 5,553
-   * - ``fec``
-     - 18,270
-     - 25,000
-     - 11
-     - 2,929
-   * - ``seq``
-     - 16,024
-     - 15,000
-     - 10
-     - 2,379
-   * - ``fe``
-     - 7,424
-     - 10,000
-     - 0
-     - 752
-   * - ``timebase``
-     - 6,613
-     - 10,000
-     - 0
-     - 1,445
-   * - ``snapshot``
-     - 5,073
-     - 10,000
-     - 7
-     - 930
-   * - ``cfg_split``, ``reset_sync`` and top level
-     - 161
-     -
-     - 0
-     - 5
-   * - Total
-     - 1,088,670
-     -
-     - 137
-     - 165,519
-
-Seven units are over their budgets. The sequencer went over with the register that holds the
-channel state (about 190 bits) and the cancel of withdrawn narrow searches.
-
-Dual-antenna build
-~~~~~~~~~~~~~~~~~~
-
-``make synth SYNTH_TOP=chp_l5_dual_top`` was run once at full size (12 slices, 48 channels, two
-antennas) on commit 92f1bef, with two threads (``SYN_CORES=2``) beside the layouts. Yosys took
-2 h 8 min 44 s with 2,395 CPU seconds, at 31 % of its two threads because of the load, and at most
-1.8 GB. The table sets its standard cells beside those of the single build's second run above,
-which was made on an earlier tree. After ``repair_design`` without wires, setup at the slow
-corner is met at every endpoint of the dual build. The worst slack is +0.99 ns, on a path from
-``core/loop/handoff/request`` into the first stage of the loop engine's multiplier, and the 20
-worst endpoints are all in that stage.
-
-.. list-table:: Full-size synthesis of both builds (``make synth``), standard cells
-   :header-rows: 1
-
-   * - Unit
      - Single build
      - Dual build
-     - Dual build macros
-     - Dual build flops
+     - Macros
+     - Flops, single and dual
    * - ``corr``
-     - 664,882
-     - 672,001
+     - 260,000
+     - 662,335
+     - 682,840
      - 11
-     - 113,212
+     - 113,168, 113,212
    * - ``acq``
-     - 188,609
-     - 189,055
-     - 47
-     - 22,627
+     - 60,000
+     - 175,587
+     - 175,845
+     - 50
+     - 15,308, 15,372
    * - ``idu``
-     - 103,067
-     - 113,613
+     - 40,000
+     - 95,719
+     - 104,082
      - 23
-     - 15,738
+     - 13,067, 15,634
    * - ``loop``
-     - 48,292
-     - 48,704
+     - 50,000
+     - 55,119
+     - 55,643
      - 20
-     - 6,374
-   * - ``regs``
-     - 25,071
-     - 25,769
-     - 3
-     - 3,161
+     - 7,283, 7,283
    * - ``dma``
-     - 25,070
-     - 24,959
+     - 15,000
+     - 28,708
+     - 37,766
      - 2
-     - 5,553
+     - 5,913, 6,561
+   * - ``regs``
+     - 15,000
+     - 25,014
+     - 25,904
+     - 3
+     - 3,037, 3,160
    * - ``fec``
-     - 18,647
-     - 18,374
+     - 25,000
+     - 18,500
+     - 18,613
      - 11
-     - 2,929
+     - 2,930, 2,930
    * - ``seq``
-     - 14,808
-     - 14,929
-     - 7
-     - 2,194
+     - 15,000
+     - 15,745
+     - 15,793
+     - 10
+     - 2,479, 2,479
    * - ``fe``
+     - 10,000
      - 7,424
      - 14,586
      - 0
-     - 1,382
+     - 752, 1,382
    * - ``timebase``
+     - 10,000
      - 6,613
      - 6,589
      - 0
-     - 1,445
+     - 1,445, 1,445
    * - ``snapshot``
-     - 5,088
-     - 5,114
+     - 10,000
+     - 5,170
+     - 5,067
      - 7
-     - 931
+     - 977, 978
    * - ``cfg_split``, ``reset_sync`` and top level
-     - 5
+     -
+     - 161
      - 161
      - 0
-     - 5
+     - 5, 5
    * - Total
-     - 1,107,576
-     - 1,133,854
-     - 131
-     - 175,551
+     -
+     - 1,096,095
+     - 1,142,889
+     - 137
+     - 166,364, 170,441
 
-The dual build has 26,278 more standard cells. Most of the difference is in the front end, which
-conditions a second antenna (14,586 against 7,424 cells), in the IDU (10,546 more) and in the
-correlator (7,119 more). The single build's figures come from an earlier tree, so part of the
-difference in the IDU and the correlator may come from changes between the trees rather than from
-the pair logic. The area of the dual build is 48,355,302 µm², macros included.
+Seven units are over their budgets in both builds. The dual build has 46,794 more standard cells.
+The largest differences are in the correlator (20,505 more), the DMA, which has a second dump
+landing register in the dual build (9,058 more), the IDU (8,363 more) and the front end, which
+conditions a second antenna (7,162 more).
+
 
 One-slice build
 ~~~~~~~~~~~~~~~

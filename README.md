@@ -201,10 +201,11 @@ Each figure names the make target that measured it. Targets are the requirements
 | RTL line and branch points hit, over `rtl/`, by the 17 testbenches that count line points (`doc/verification.rst`) | 90 % in every unit and in total | 97.5 % of lines and 97.2 % of branches in total, every unit at 94.4 % or more (`snapshot` branches lowest, `loop` lines 95.0 %) | `make coverage` |
 | Cover points of the test plan (`doc/verification.rst`) hit | every one of 18 | 18 of 18 | `make coverage` |
 | Standard cells of the FFT alone (`chp_acq_fft`), 32,768 points, in the flow's synthesis | 25,000 (its share of 60,000 for `chp_acq`) | 118,342 and 9,451 flops; 62,893 flattened with Yosys's default mapping, which gives about half the flow's cells (`doc/physical.rst`) | `make synth_unit UNIT=chp_acq`, `make fft_area` |
-| Yosys time of the full-size synthesis (`chp_l5_top`, 12 slices) | 1 h | 38 min 26 s (2,289 CPU seconds) on this release's RTL and 32 min 43 s on the tree before its last timing changes, each pinned to a core of its own while the other cores ran layouts and tests; the whole target took 49 min 24 s and 7.2 GB | `make synth` |
-| Setup at the slow corner after `repair_design`, without wires, full size | no negative slack | missed by 2.894 ns on 363 sequencer endpoints (390.4 ns in all); −3.166 ns on 1,510 endpoints before the sequencer's state register and the loop engine's registered slot lock | `make synth` |
-| Units within their standard-cell budgets at full size | every unit | 4 of 11; 1,088,670 standard cells in all (`doc/physical.rst`) | `make synth` |
-| Dual build at full size (`chp_l5_dual_top`, 12 slices): standard cells, and setup at the slow corner after `repair_design` without wires | no negative slack | 1,133,854 cells and 131 macros; met, worst slack +0.99 ns (loop engine handoff into its multiplier); Yosys took 2 h 8 min on a shared machine | `make synth SYNTH_TOP=chp_l5_dual_top` |
+| Yosys time of the full-size synthesis (`chp_l5_top`, 12 slices) | 1 h | 15 min 0 s (907 CPU seconds, 1.7 GB) with `SYN_CORES=2`, beside the dual build's run; the whole target took 19 min | `make synth` |
+| Setup at the slow corner after `repair_design`, without wires, full size | no negative slack | met, worst slack +1.461 ns (into the DMA's record tags), total negative slack 0 | `make synth` |
+| Units within their standard-cell budgets at full size | every unit | 4 of 11; 1,096,095 standard cells in all (`doc/physical.rst`) | `make synth` |
+| Dual build at full size (`chp_l5_dual_top`, 12 slices): standard cells, and setup at the slow corner after `repair_design` without wires | no negative slack | 1,142,889 cells and 137 macros; met, worst slack +1.348 ns (into the DMA's record tags), total negative slack 0; Yosys took 15 min 23 s | `make synth SYNTH_TOP=chp_l5_dual_top` |
+| Paths from `rst_n` and `time_mark` to the first flop of their synchronizers, both builds | one clock period (`syn/constraint.sdc`) | met, slack 12.018 ns and 11.829 ns (single), 12.018 ns and 11.831 ns (dual) | `make synth` |
 | Standard cells of `chp_dma` at full size | 15,000 | 28,178, with the deadline mover and the slave marks (24,982 before) | `make synth_unit UNIT=chp_dma` |
 | Standard cells of `chp_loop` with the Kalman program at full size | 50,000 | 55,641 (7,268 flops) with one order-FIFO place per channel, the record spacing and the stop rule, against 55,744 for the same flow on the tree before them (the count moves by about 200 cells between runs) | `make synth_unit UNIT=chp_loop` |
 | Standard cells of `chp_idu` at full size | 40,000 | 90,868, with the CORDIC on eight stages passed twice (98,201 before) | `make synth_unit UNIT=chp_idu` |
@@ -270,27 +271,18 @@ Targets missed:
   seconds), led by `retune_kalman_length`, `cascade_track_short` and `seq_start_lead`. The last run
   took 40 min 18 s on six cores and was not repeated on two.
 - Area is over the plan's budgets in seven units, five of them after two or more attempts each.
-  `make synth` of this release's RTL gives 1,088,670 standard cells, with the correlator at 661,875
-  against 260,000, `chp_acq` at 174,334 against 60,000, the IDU at 93,063 against 40,000, the loop
-  engine at 55,703 against 50,000, `chp_regs` at 25,171 and `chp_dma` at 24,959 against 15,000 each,
-  and the sequencer at 16,024 against 15,000, which the register for its channel state and the cancel
-  of withdrawn narrow searches took over (`doc/physical.rst`). One correlator slice gives 36,307
+  `make synth` of this release's RTL gives 1,096,095 standard cells in the single build, with the
+  correlator at 662,335 against 260,000, `chp_acq` at 175,587 against 60,000, the IDU at 95,719
+  against 40,000, the loop engine at 55,119 against 50,000, `chp_dma` at 28,708 (37,766 in the dual
+  build) and `chp_regs` at 25,014 against 15,000 each, and the sequencer at 15,745 against 15,000
+  (`doc/physical.rst`). The DMA grew by its deadline mover and slave marks, and the sequencer by its
+  registered decision. One correlator slice gives 36,307
   cells in `make synth_unit UNIT=chp_corr_slice` against about 20,000, and the FFT 118,342 in the
   flow's synthesis against its share of 25,000 (62,893 in `make fft_area`, whose default Yosys
   mapping gives about half the flow's cells). The IDU's CORDIC now shares its stages, and the loop
   engine's handoff unit, control and queue were cut, but neither reaches its budget. The loop's
   register block keeps 1,248 bits of global parameters in flops, because the sequencer reads them
   in the cycle it issues an instruction.
-- Setup after `repair_design` at full size is missed in the sequencer by 2.894 ns (390.4 ns in all,
-  363 endpoints), in `make synth` of this release's RTL. Its decision chain, from the stage
-  registers through the timeout compares, `chp_seq_decide` and the engine's write-back and anchor
-  decisions into the anchor store and the anchor valid flags, takes 14.35 ns in one cycle. The first
-  run on the final tree had also missed it in the register file and the acquisition engine (3.166 ns,
-  1,510 endpoints), through two paths from SRAM outputs that the RTL now registers (design review,
-  TR-27). Both runs took under the hour that the architecture allows for Yosys (32 min 43 s and
-  38 min 26 s), each pinned to a core of its own while the other cores ran layouts and tests. The dual
-  build's `make synth` (2 h 8 min on a shared machine) met setup on an earlier tree and was not run
-  again (`doc/physical.rst`).
 - Three correlator arrays stay in flops against the plan's storage rule: the dump registers
   (48 × 512 bits), the latch registers (48 × 230) and the slices' working copies of the slot RAM
   (21,888 bits at full size). Every slice processes the same slot index in a cycle, so twelve dumps,
