@@ -1444,7 +1444,7 @@ runs the two that measure these figures alone. The targets are the specification
      - ``loop_jitter``
    * - Phase jitter at 31 dB-Hz against the thermal-noise formula, 3,000 updates
      - within 1.0 dB
-     - 5.378 degrees against 5.157, +0.37 dB
+     - 5.124 degrees against 5.157, −0.06 dB
      - ``loop_jitter``
    * - 1 ms FLL pull-in from a 100 Hz offset at 45 dB-Hz, frequency error left after 600 updates
        (a testbench check of the FLL, not a figure of the specification)
@@ -1468,7 +1468,7 @@ runs the two that measure these figures alone. The targets are the specification
        250 Hz off the bin centre, 240 Hz off in half of them, spans up to 0.6 s, lags across the
        code)
      - 0.25 chip
-     - 0.130 chip
+     - 0.131 chip
      - ``loop_handoff``
    * - Handoff Doppler error over the same results
      - 25 Hz
@@ -1489,7 +1489,7 @@ runs the two that measure these figures alone. The targets are the specification
    * - Kalman phase jitter at 36 dB-Hz and 31 dB-Hz, 3,000 updates, reset oscillator parameters,
        ``qa`` = 0.01 and measurement noise from the C/N0 (reported beside the PLL's, no target)
      -
-     - 3.353 and 5.605 degrees (PLL 2.926 and 5.378)
+     - 3.353 and 5.676 degrees (PLL 2.926 and 5.124)
      - ``loop_jitter``
    * - NCO phase across a switch from the PLL to the Kalman filter and back, against runs without
        the switch
@@ -1498,7 +1498,7 @@ runs the two that measure these figures alone. The targets are the specification
      - ``loop_jitter``
    * - Largest phase error in the 400 updates after the switches, 36 dB-Hz
      - no slip (0.25 cycle)
-     - 0.024 cycle
+     - 0.034 cycle
      - ``loop_jitter``
    * - Kalman filter across 1 ms, 20 ms and 1 ms intervals at 45 dB-Hz with 20 Hz/s of Doppler rate,
        largest phase error in each segment

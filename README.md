@@ -166,7 +166,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | --- | --- | --- | --- |
 | Realized noise bandwidth of a 10 Hz pilot PLL at T = 20 ms | 10 Hz | 10.035 Hz (gains carried over from the analog loop: 18.47 Hz) | `make jitter` |
 | Phase jitter against the thermal-noise formula, 36 dB-Hz, 3,000 updates | within 1.0 dB | +0.14 dB (2.93° against 2.88°; Kalman filter 3.35°) | `make jitter` |
-| Phase jitter against the thermal-noise formula, 31 dB-Hz, 3,000 updates | within 1.0 dB | +0.37 dB (5.38° against 5.16°; Kalman filter 5.61°) | `make jitter` |
+| Phase jitter against the thermal-noise formula, 31 dB-Hz, 3,000 updates | within 1.0 dB | −0.06 dB (5.12° against 5.16°; Kalman filter 5.68°) | `make jitter` |
 | Carrier NCO phase across a switch between PLL and Kalman filter, both ways | 1 LSB | 0 LSB | `make jitter` |
 | Longest Kalman step, start to rate write; 48 Kalman steps of 1 ms arriving together | 1,200 cycles; 1 ms | 506 cycles (550 with the switch program); 25,843 cycles (32 % of 1 ms) | `make test` (`loop_load`) |
 | Longest FLL/PLL/DLL job, start to rate write | 64 cycles | 60 cycles | `make test` (`loop_function`) |
