@@ -252,7 +252,9 @@ Targets missed:
   corner, on paths from input ports through hold delay cells and into its SRAM macros. The FEC unit,
   on its second run (40 µm macro halo), is routed with no violation and no unrouted net (26,126
   cells) but misses setup by 0.516 ns at the slow corner, from the input `csr.soft_reset` into a
-  FIFO macro, and hold by 0.050 and 0.063 ns slow and fast, into its survivor macros. The DMA's
+  FIFO macro, and hold by 0.050 and 0.063 ns slow and fast, into its survivor macros. Both figures
+  come from the RTL before the FEC unit registered its soft reset and the snapshot memory its window
+  inputs, and neither unit has been laid out again since. The DMA's
   first run stopped in global routing on congestion, and its second run (20 % utilization) stopped
   in clock tree synthesis when hold repair reached the flow's buffer limit with 7,304 buffers and
   −1.057 ns left on landing registers fed from input ports. The hold misses come from the unit
