@@ -544,6 +544,7 @@ package chp_track_tests;
     logic [31:0] data;
     logic [1:0] response;
     int polls;
+    int offered;
 
     bench.prepare();
     env.memory.awready_percent = 30;
@@ -558,19 +559,39 @@ package chp_track_tests;
     bench.info("DMA soft reset");
     env.host.write_ok(RegControl, 32'd1 << ControlResetDma);
     bench.dma.model.soft_reset_seen();
+    offered = bench.dma.model.presented.sum();
+
+    // Check that the window refuses accesses during the reset
+    bench.dma_read(ref_dma_pkg::DmaStatus, data, response);
+    if (response != 2'b10 || data != 32'd0)
+      chp_report::error(name, $sformatf("DMA_STATUS during soft reset %h resp %0d", data, response));
+    bench.dma_write(ref_dma_pkg::DmaRingMap, 32'd0);
+
+    // Hold the reset into the quiet part of the code period. A record taken after the reset ends
+    // and before the first answered read legitimately clears the idle bit, and a read through the
+    // AXI4-Lite slave cannot be placed in the first cycle after the reset.
+    bench.wait_sample(start + 3 * SamplesPerMs + QuietSamples);
+    offered = bench.dma.model.presented.sum() - offered;
+    bench.info($sformatf("%0d records offered during the soft reset", offered));
+    if (offered == 0) chp_report::error(name, "no record offered during the soft reset");
+    offered = bench.dma.model.presented.sum();
     env.host.write_ok(RegControl, 32'd0);
     polls = 0;
     do begin
       bench.dma_read(ref_dma_pkg::DmaStatus, data, response);
       polls++;
     end while (response != 2'b00 && polls < 10_000);
+    offered = bench.dma.model.presented.sum() - offered;
     bench.dma.model.soft_reset_done();
-    bench.info($sformatf("DMA out of reset after %0d status polls", polls));
+    bench.info($sformatf("DMA out of reset after %0d status polls, %0d records offered meanwhile", polls,
+                         offered));
+    if (offered != 0)
+      chp_report::error(name, $sformatf("%0d records offered between the release and the first answered read",
+                                        offered));
     if (response != 2'b00 || data != ref_dma_pkg::StatusReset)
       chp_report::error(name, $sformatf("DMA_STATUS after soft reset %h resp %0d", data, response));
     bench.dma_check_register(ref_dma_pkg::DmaRingMap, "ring map after soft reset");
     bench.setup_rings(64);
-    bench.wait_sample(start + 3 * SamplesPerMs + QuietSamples);
     bench.resync_dma();
     bench.ring_service_loop(4_000);
     bench.wait_samples(2 * SamplesPerMs);
