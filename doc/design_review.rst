@@ -623,3 +623,12 @@ reaches the same case, marked "in CI".
        checks the records of the commands that are taken, which the refusals do not change, and spaces
        its marks 1,024 cycles apart.
      - ``top_record_burst``
+   * - VR-8
+     - ``dma_reset`` read ``DMA_STATUS`` after the DMA's soft reset and expected the reset value, but a
+       dump record taken two cycles after the reset ended was still in its landing register when the
+       read arrived five cycles later, so the idle bit was rightly clear.
+     - low
+     - The test releases the reset where no source offers a record, fails if any record is offered
+       between the release and the first answered read, and still requires the reset value. It also
+       checks that a read and a write during the reset are refused.
+     - ``dma_reset`` (``make regress``; in CI ``dma_unit_soft_reset`` and ``dma_unit_soft_reset_pulse``)
