@@ -125,8 +125,8 @@ unit testbenches, whose tests are short beside their builds. `tb_corr_dual` and 
 list because their tests cost more at `-O0` than the build saves. Both lists are kept by hand and do
 not follow the costs in `dv/test_seconds.txt`, which change when tests move. When ccache is
 installed, every build goes through it with the cache in `build/ccache`. The builds of `make test`
-came to 4,213 CPU seconds from an empty cache in the last `.ci/run`, against the 3,000 aimed at, and
-the mutant run to 960 after them (`doc/verification.rst`, Build and mutant cost). Pass `--exact` to select
+came to 1,420 CPU seconds from an empty cache in the last `.ci/run`, against the 3,000 aimed at, and
+the mutant run to 508 after them (`doc/verification.rst`, Build and mutant cost). Pass `--exact` to select
 tests by their whole name instead of a prefix.
 
 `make mutants` builds each mutant copy with the options of `make test`, so the cache already holds
@@ -144,19 +144,18 @@ prints their sum.
 The CI run (`make lint elab test coverage formal mutants`) is meant to finish in half an hour and
 to cost no more than 9,000 CPU seconds, so that it also fits 120 minutes on a machine with two cores.
 The last `.ci/run`, on a clean clone of this release with an empty HOME and an empty compiler
-cache, ran under `taskset -c 0-5` with the runner at six jobs, beside niced layout runs and a
-regression run on the other two cores of an 8-core machine. It passed in 40 min 18 s of wall time
-with 9,165 CPU seconds (146 min 51 s user and 5 min 55 s system, from `time bash .ci/run`), so
-the CPU target is missed by 165 seconds. Two cores at that cost need about 77 minutes, which fits
-the 120 minutes, but this tree was not run on two cores. The run before it, on two cores, took
-77 min 41 s with 9,072 CPU seconds.
+cache, ran under `taskset -c 0-5` with the runner at six jobs on an 8-core machine that ran nothing
+else of weight. It passed in 17 min 40 s of wall time with 5,608 CPU seconds (5,309 s user and 300 s
+system, from `time bash .ci/run`). Earlier runs of 9,072 and 9,165 CPU seconds shared the machine
+with layout runs, which raises the CPU time of every build and test. Two cores at this cost need
+about 47 minutes. This tree was not run on two cores.
 
 | Phase | CPU seconds | Measured with |
 | --- | --- | --- |
-| 28 testbench builds, with coverage, from an empty compiler cache | 2,653 | `make test` |
-| 205 tests, with coverage | 5,349 | `make test` |
-| 42 mutant rows, after the builds of `make test` | 958 | `make mutants` |
-| Lint, elaboration, header check, coverage merge and five proofs | about 205, the rest of the total | `make lint elab coverage formal` |
+| 29 testbench builds, with coverage, from an empty compiler cache | 1,420 | `make test` |
+| 227 tests, with coverage | 3,580 | `make test` |
+| 42 mutant rows, after the builds of `make test` | 508 | `make mutants` |
+| Lint, elaboration, header check, coverage merge and five proofs | about 100, the rest of the total | `make lint elab coverage formal` |
 
 ## Measured results
 
@@ -198,7 +197,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | Correlator invariants at one slice (`chp_corr`, four channels) | proved | all three proved unbounded (four tasks) | `make formal` |
 | Snapshot memory with one owner at a time, freed by the owner's soft reset (`chp_snapshot`, 20 samples) | proved | proved unbounded; the whole target in 1 min 50 s on a loaded machine | `make formal` |
 | Mutants, one-line faults drawn across the units | every one killed, at most two waived | 42 rows: 39 killed, 2 waived as equivalent (rows 25 and 43) and 1 equivalent beyond the two waivers, listed as a known issue (row 49), in a full run on a clean clone of this tree | `make mutants` |
-| RTL line and branch points hit, over `rtl/`, by the 17 testbenches that count line points (`doc/verification.rst`) | 90 % in every unit and in total | 97.5 % of lines and 97.2 % of branches in total, every unit at 94.4 % or more (`snapshot` branches lowest, `loop` lines 95.0 %) | `make coverage` |
+| RTL line and branch points hit, over `rtl/`, by the 17 testbenches that count line points (`doc/verification.rst`) | 90 % in every unit and in total | 97.5 % of lines and 97.1 % of branches in total, every unit at 92.0 % or more (`dma` branches lowest, `loop` lines 95.2 %) | `make coverage` |
 | Cover points of the test plan (`doc/verification.rst`) hit | every one of 18 | 18 of 18 | `make coverage` |
 | Standard cells of the FFT alone (`chp_acq_fft`), 32,768 points, in the flow's synthesis | 25,000 (its share of 60,000 for `chp_acq`) | 118,342 and 9,451 flops; 62,893 flattened with Yosys's default mapping, which gives about half the flow's cells (`doc/physical.rst`) | `make synth_unit UNIT=chp_acq`, `make fft_area` |
 | Yosys time of the full-size synthesis (`chp_l5_top`, 12 slices) | 1 h | 15 min 0 s (907 CPU seconds, 1.7 GB) with `SYN_CORES=2`, beside the dual build's run; the whole target took 19 min | `make synth` |
@@ -264,14 +263,6 @@ Targets missed:
   tracks) and its second run (20 % utilization) had not completed. The other units have not
   completed the flow, so the layout checks of the requirements are unmet. The IDU's own logic
   (5,643 cells) and the paths between its submodules are not covered by any layout run.
-- The CI run costs 9,165 CPU seconds against 9,000. Every test call of the top-level harness, the
-  cascade bench and the acquisition bench now sits in a fork of its own, which cut the build of
-  `tb_top_small` from 463 to 332 CPU seconds, `tb_top_dual_small` from 271 to 243 and `tb_acq` from
-  226 to 178 (`doc/verification.rst`, Build and mutant cost), and the builds of the whole run from
-  2,832 to 2,653. The five new tests of the narrow search cancel, the source bit and the PLL spread
-  added more than that, so the total rose from 9,072. The tests are the larger part (5,349 CPU
-  seconds), led by `retune_kalman_length`, `cascade_track_short` and `seq_start_lead`. The last run
-  took 40 min 18 s on six cores and was not repeated on two.
 - Area is over the plan's budgets in seven units, five of them after two or more attempts each.
   `make synth` of this release's RTL gives 1,096,095 standard cells in the single build, with the
   correlator at 662,335 against 260,000, `chp_acq` at 175,587 against 60,000, the IDU at 95,719
