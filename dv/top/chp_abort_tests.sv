@@ -790,6 +790,21 @@ package chp_abort_tests;
     endfunction
   endclass
 
+  // Capture two code periods and compute the code spectrum of a PRN
+  task automatic capture_and_load_code(chp_env env, int prn);
+    env.host.write_ok(WindowSnapshot + 16'(chp_regs_pkg::SnapEvents), 32'hFFFF_FFFF);
+    env.host.write_ok(WindowSnapshot + 16'(chp_regs_pkg::SnapError), 32'hFFFF_FFFF);
+    env.host.write_ok(WindowSnapshot + 16'(chp_regs_pkg::SnapCaptureControl), 32'd0);
+    env.host.write_ok(WindowSnapshot + 16'(chp_regs_pkg::SnapCaptureLength), 32'(2 * CodeLength));
+    env.host.write_ok(WindowSnapshot + 16'(chp_regs_pkg::SnapCommand), 32'd1);
+    env.host.write_ok(WindowAcq + 16'(AcqXa), (32'(LfsrAllOnes) << AcqInitLsb) | 32'(XaTapsL5));
+    env.host.write_ok(WindowAcq + 16'(AcqXbi), (32'(chp_l5_code::xb_init(0, prn)) << AcqInitLsb) | 32'(XbTapsL5));
+    env.host.write_ok(WindowAcq + 16'(AcqXbq), (32'(chp_l5_code::xb_init(1, prn)) << AcqInitLsb) | 32'(XbTapsL5));
+    env.host.write_ok(WindowAcq + 16'(AcqCodeControl), (32'h0F << AcqCodeScaleLsb) | 32'd8);
+    env.host.write_ok(WindowAcq + 16'(AcqError), 32'hFFFF_FFFF);
+    env.host.write_ok(WindowAcq + 16'(AcqCommand), 32'd1 << AcqCommandCode);
+  endtask
+
   // Abort two idle channels, then begin new work on one with a host handoff command and on the other
   // with an acquisition result that names it, and check every stage-change record in host memory
   task automatic test_abort_new_work(chp_env env, string name);
@@ -876,17 +891,7 @@ package chp_abort_tests;
     env.cycles(3 * 81_840);
 
     // Capture, load the code and search two bins in a job that names the first channel
-    env.host.write_ok(WindowSnapshot + 16'(chp_regs_pkg::SnapEvents), 32'hFFFF_FFFF);
-    env.host.write_ok(WindowSnapshot + 16'(chp_regs_pkg::SnapError), 32'hFFFF_FFFF);
-    env.host.write_ok(WindowSnapshot + 16'(chp_regs_pkg::SnapCaptureControl), 32'd0);
-    env.host.write_ok(WindowSnapshot + 16'(chp_regs_pkg::SnapCaptureLength), 32'(2 * CodeLength));
-    env.host.write_ok(WindowSnapshot + 16'(chp_regs_pkg::SnapCommand), 32'd1);
-    env.host.write_ok(WindowAcq + 16'(AcqXa), (32'(LfsrAllOnes) << AcqInitLsb) | 32'(XaTapsL5));
-    env.host.write_ok(WindowAcq + 16'(AcqXbi), (32'(chp_l5_code::xb_init(0, prn)) << AcqInitLsb) | 32'(XbTapsL5));
-    env.host.write_ok(WindowAcq + 16'(AcqXbq), (32'(chp_l5_code::xb_init(1, prn)) << AcqInitLsb) | 32'(XbTapsL5));
-    env.host.write_ok(WindowAcq + 16'(AcqCodeControl), (32'h0F << AcqCodeScaleLsb) | 32'd8);
-    env.host.write_ok(WindowAcq + 16'(AcqError), 32'hFFFF_FFFF);
-    env.host.write_ok(WindowAcq + 16'(AcqCommand), 32'd1 << AcqCommandCode);
+    capture_and_load_code(env, prn);
     for (int waited = 0; ; waited += 2_000) begin
       logic [31:0] events;
       env.host.read_ok(WindowAcq + 16'(AcqStatus), value);

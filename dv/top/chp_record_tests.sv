@@ -263,22 +263,6 @@ package chp_record_tests;
     check_slave_records(bench, log, slave, first_abort_end, abort_issued, log.abort_end[slave], name);
   endtask
 
-  // Capture two code periods and compute the code spectrum of a PRN
-  task automatic prepare_search(track_bench bench, int prn);
-    chp_env env = bench.env;
-    env.host.write_ok(WindowSnapshot + 16'(chp_regs_pkg::SnapEvents), 32'hFFFF_FFFF);
-    env.host.write_ok(WindowSnapshot + 16'(chp_regs_pkg::SnapError), 32'hFFFF_FFFF);
-    env.host.write_ok(WindowSnapshot + 16'(chp_regs_pkg::SnapCaptureControl), 32'd0);
-    env.host.write_ok(WindowSnapshot + 16'(chp_regs_pkg::SnapCaptureLength), 32'(2 * CodeLength));
-    env.host.write_ok(WindowSnapshot + 16'(chp_regs_pkg::SnapCommand), 32'd1);
-    env.host.write_ok(WindowAcq + 16'(AcqXa), (32'(LfsrAllOnes) << AcqInitLsb) | 32'(XaTapsL5));
-    env.host.write_ok(WindowAcq + 16'(AcqXbi), (32'(chp_l5_code::xb_init(0, prn)) << AcqInitLsb) | 32'(XbTapsL5));
-    env.host.write_ok(WindowAcq + 16'(AcqXbq), (32'(chp_l5_code::xb_init(1, prn)) << AcqInitLsb) | 32'(XbTapsL5));
-    env.host.write_ok(WindowAcq + 16'(AcqCodeControl), (32'h0F << AcqCodeScaleLsb) | 32'd8);
-    env.host.write_ok(WindowAcq + 16'(AcqError), 32'hFFFF_FFFF);
-    env.host.write_ok(WindowAcq + 16'(AcqCommand), 32'd1 << AcqCommandCode);
-  endtask
-
   task automatic wait_search_ready(track_bench bench, string name);
     logic [31:0] status;
     logic [31:0] events;
@@ -404,7 +388,7 @@ package chp_record_tests;
     bench.ring_service_loop(4_000);
 
     // Capture and code spectrum while the channels are programmed
-    prepare_search(bench, prn);
+    chp_abort_tests::capture_and_load_code(env, prn);
     env.host.write_ok(WindowFec + 16'(FecTraceback), 32'd1);
     env.host.write_ok(WindowFec + 16'(FecRecordBits), 32'd1);
     start = (bench.now() / SamplesPerMs + 3) * SamplesPerMs;
