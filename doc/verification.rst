@@ -263,6 +263,18 @@ Tests
        ring, whichever the error hits, must end as the DMA model predicts (``SnapErrorExport`` without
        ``SnapEventExportDone`` for the export, only bytes of bursts answered OKAY in memory), a capture
        must be accepted after a failed export, and a stopped ring is restarted
+   * - ``top_snapshot_irq``
+     - small
+     - The snapshot window's interrupt cause with only ``IrqSnapshot`` enabled in ``RegIrqEnable``.
+       After every step ``IrqSnapshot``, the ``irq`` pin, its rising edges, ``SnapEvents`` and
+       ``SnapError`` are compared with a model of the window's events, errors and enables. Writes of
+       non-zero ``SnapIrqEnable`` mixes must raise nothing, with the window idle or with every event and
+       error held, after thousands of idle cycles and after ``RegIrqStatus`` is cleared. Capture done,
+       export done and the error bits (refused commands of both kinds, an export ended by an error
+       response) must raise it only while enabled and when the bit was clear. A snapshot soft reset in
+       mid-capture must answer SLVERR while set, read ``SnapIrqEnable`` as 0 in the first cycle after
+       it, end the capture without an interrupt and leave the window able to capture. The cases run
+       in a random order and the write channel is ready in 35 % of cycles
    * - ``top_abort_all``
      - single
      - All 48 channels run in 1 ms pull-in with dump and loop records into a memory ready in 35 % of

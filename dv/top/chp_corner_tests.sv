@@ -641,12 +641,455 @@ package chp_corner_tests;
     if (model.errors > 0) chp_report::error(name, $sformatf("%0d front-end model mismatches", model.errors));
   endtask
 
+  // Interrupt cause of the snapshot window, kept from its events, errors and enables
+  class snapshot_irq_model;
+    logic [SnapEventBits-1:0] events = '0;
+    logic [SnapErrorBits-1:0] errors = '0;
+    logic [SnapIrqErrorBit:0] enable = '0;
+    bit status;
+    int raised;
+
+    function void raise();
+      if (!status) raised++;
+      status = 1;
+    endfunction
+
+    // A bit that goes from clear to set while its enable is set pulses the cause
+    function void set_event(int index);
+      if (!events[index] && enable[index]) raise();
+      events[index] = 1;
+    endfunction
+
+    function void set_error(int index);
+      if (!errors[index] && enable[SnapIrqErrorBit]) raise();
+      errors[index] = 1;
+    endfunction
+  endclass
+
+  // Snapshot window steps with IrqSnapshot and the irq pin checked against the model
+  class snapshot_irq_bench;
+    chp_env env;
+    string name;
+    snapshot_irq_model model;
+    int rises;
+    int checks;
+    // Samples of the last completed capture, 0 while none is held
+    int capture_length;
+
+    function new(chp_env env, string name);
+      this.env = env;
+      this.name = name;
+      model = new();
+    endfunction
+
+    static function logic [15:0] address(logic [9:0] offset);
+      return WindowSnapshot + 16'(offset);
+    endfunction
+
+    // Random non-zero enable mix, with one bit forced to a value when index is given
+    static function logic [SnapIrqErrorBit:0] enable_mix(int index = -1, bit set = 1);
+      logic [SnapIrqErrorBit:0] value;
+      do value = 3'(chp_random::range(1, 7));
+      while (index >= 0 && value[index] != set);
+      return value;
+    endfunction
+
+    // Count rising edges of the irq pin at every cycle
+    task automatic start_monitor();
+      fork
+        begin
+          bit level = 0;
+          forever begin
+            env.cycles(1);
+            if ($isunknown(env.control.irq)) begin
+              chp_report::error(name, "irq pin unknown");
+            end else begin
+              if (env.control.irq && !level) rises++;
+              level = env.control.irq;
+            end
+          end
+        end
+      join_none
+    endtask
+
+    // Compare IrqSnapshot, the pin, its rising edges and the window's sticky bits with the model
+    task automatic check(string what);
+      logic [31:0] status;
+      logic [31:0] events;
+      logic [31:0] errors;
+      env.cycles(8);
+      env.host.read_ok(RegIrqStatus, status);
+      env.cycles(3);
+      if (status[IrqSnapshot] !== model.status)
+        chp_report::error(name, $sformatf("%s: RegIrqStatus 0x%03h, expected IrqSnapshot %0d", what, status,
+                                          model.status));
+      if (env.control.irq !== model.status)
+        chp_report::error(name, $sformatf("%s: irq %b, expected %0d with only IrqSnapshot enabled", what,
+                                          env.control.irq, model.status));
+      if (rises != model.raised) begin
+        chp_report::error(name, $sformatf("%s: %0d rising edges of irq so far, expected %0d", what, rises,
+                                          model.raised));
+        model.raised = rises;
+      end
+      env.host.read_ok(address(SnapEvents), events);
+      env.host.read_ok(address(SnapError), errors);
+      if (events != 32'(model.events) || errors != 32'(model.errors))
+        chp_report::error(name, $sformatf("%s: SnapEvents 0x%08h SnapError 0x%08h, expected 0x%0h and 0x%0h", what,
+                                          events, errors, model.events, model.errors));
+      checks++;
+      chp_report::info(name, $sformatf("%s: IrqSnapshot %0d, irq %b, SnapEvents 0x%0h, SnapError 0x%0h", what,
+                                       status[IrqSnapshot], env.control.irq, events, errors));
+    endtask
+
+    // Clear IrqSnapshot, which a cause held high would set again at once because the set wins
+    task automatic clear_irq(string what);
+      env.host.write_ok(RegIrqStatus, 32'd1 << IrqSnapshot);
+      model.status = 0;
+      check({what, ", RegIrqStatus cleared"});
+    endtask
+
+    task automatic acknowledge(string what);
+      if (model.status) clear_irq(what);
+    endtask
+
+    task automatic clear_events(logic [SnapEventBits-1:0] mask);
+      env.host.write_ok(address(SnapEvents), 32'(mask));
+      model.events &= ~mask;
+    endtask
+
+    task automatic clear_errors();
+      env.host.write_ok(address(SnapError), 32'hFFFF_FFFF);
+      model.errors = '0;
+    endtask
+
+    task automatic clear_window(string what);
+      clear_events('1);
+      clear_errors();
+      clear_irq(what);
+    endtask
+
+    // Write an enable mix with random unlisted bits, which must read back as zero
+    task automatic write_enable(logic [SnapIrqErrorBit:0] mix, string what);
+      logic [31:0] value = ($urandom & ~32'h7) | 32'(mix);
+      logic [31:0] readback;
+      env.host.write_ok(address(SnapIrqEnable), value);
+      model.enable = mix;
+      env.host.read_ok(address(SnapIrqEnable), readback);
+      if (readback != 32'(mix))
+        chp_report::error(name, $sformatf("%s: SnapIrqEnable written 0x%08h reads 0x%08h", what, value, readback));
+      check($sformatf("%s, SnapIrqEnable 0x%0h", what, mix));
+    endtask
+
+    task automatic wait_free(int limit_cycles, string what, output logic [31:0] status);
+      for (int waited = 0; ; waited += 100) begin
+        env.host.read_ok(address(SnapStatus), status);
+        if (status[SnapStatusOwnerLsb+:2] == 2'(SnapOwnerFree)) return;
+        if (waited >= limit_cycles) begin
+          chp_report::error(name, $sformatf("%s: memory still owned, SnapStatus 0x%08h", what, status));
+          return;
+        end
+        env.cycles(100);
+      end
+    endtask
+
+    task automatic start_capture(int length);
+      env.host.write_ok(address(SnapCaptureControl), 32'd0);
+      env.host.write_ok(address(SnapCaptureLength), 32'(length));
+      env.host.write_ok(address(SnapCommand), 32'd1 << SnapCommandCapture);
+    endtask
+
+    task automatic finish_capture(int length, string what);
+      logic [31:0] status;
+      logic [31:0] value;
+      wait_free(8 * length + 4_000, what, status);
+      env.host.read_ok(address(SnapLength), value);
+      if (!status[SnapStatusValidBit] || int'(value) != length)
+        chp_report::error(name, $sformatf("%s: SnapStatus 0x%08h, SnapLength %0d, expected a valid capture of %0d",
+                                          what, status, value, length));
+      capture_length = length;
+      model.set_event(SnapEventCaptureDone);
+      check(what);
+    endtask
+
+    task automatic capture(string what);
+      int length = chp_random::range(400, 1_200);
+      start_capture(length);
+      finish_capture(length, $sformatf("%s (%0d samples)", what, length));
+    endtask
+
+    // Export a short range of the last capture, with an error response for its first burst on request
+    task automatic export_range(bit error_response, string what);
+      int available = (capture_length + 7) / 8;
+      int words = chp_random::range(8, 40);
+      int first = chp_random::range(0, available - words);
+      logic [39:0] target = ExportBase + 40'(8 * chp_random::range(0, 1_000));
+      int injected = env.memory.errors_injected;
+      logic [31:0] status;
+      if (available < words) chp_report::fatal(name, $sformatf("%s: no capture of %0d words to export", what, words));
+      env.host.write_ok(address(SnapExportAddrLo), target[31:0]);
+      env.host.write_ok(address(SnapExportAddrHi), 32'(target[39:32]));
+      env.host.write_ok(address(SnapExportFirst), 32'(first));
+      env.host.write_ok(address(SnapExportWords), 32'(words));
+      if (error_response) env.memory.inject_errors(1);
+      env.host.write_ok(address(SnapCommand), 32'd1 << SnapCommandExport);
+      wait_free(80 * words + 6_000, what, status);
+      if (env.memory.errors_injected - injected != int'(error_response))
+        chp_report::error(name, $sformatf("%s: %0d error responses given to the export, expected %0d", what,
+                                          env.memory.errors_injected - injected, error_response));
+      if (error_response) model.set_error(SnapErrorExport);
+      else model.set_event(SnapEventExportDone);
+      check($sformatf("%s (%0d words from word %0d)", what, words, first));
+    endtask
+
+    // Refuse a command with the given error bit, in one of the forms the snapshot document lists
+    task automatic refuse(int error_bit, string what);
+      int form = chp_random::range(0, error_bit == SnapErrorBusy ? 1 : 3);
+      int available = (capture_length + 7) / 8;
+      string how;
+      if (error_bit == SnapErrorBusy && form == 1) begin
+        int length = chp_random::range(400, 800);
+        start_capture(length);
+        env.host.write_ok(address(SnapCommand), 32'd1 << SnapCommandCapture);
+        model.set_error(SnapErrorBusy);
+        check({what, ", capture command during a capture"});
+        acknowledge(what);
+        finish_capture(length, {what, ", capture under the refused command done"});
+        acknowledge(what);
+        return;
+      end
+      case (error_bit == SnapErrorBusy ? 4 : form)
+        0: begin
+          env.host.write_ok(address(SnapCaptureLength), 32'd0);
+          env.host.write_ok(address(SnapCommand), 32'd1 << SnapCommandCapture);
+          how = "capture of zero samples";
+        end
+        1: begin
+          env.host.write_ok(address(SnapCaptureLength), 32'(chp_random::range(SnapFullSamples + 1, 131_071)));
+          env.host.write_ok(address(SnapCommand), 32'd1 << SnapCommandCapture);
+          how = "capture past 112,530 samples";
+        end
+        2: begin
+          env.host.write_ok(address(SnapExportWords), 32'd0);
+          env.host.write_ok(address(SnapCommand), 32'd1 << SnapCommandExport);
+          how = "export of zero words";
+        end
+        3: begin
+          env.host.write_ok(address(SnapExportFirst), 32'(chp_random::range(available < 4 ? 0 : available - 4,
+                                                                          available)));
+          env.host.write_ok(address(SnapExportWords), 32'(chp_random::range(5, 40)));
+          env.host.write_ok(address(SnapCommand), 32'd1 << SnapCommandExport);
+          how = "export past the capture";
+        end
+        default: begin
+          env.host.write_ok(address(SnapCommand), (32'd1 << SnapCommandCapture) | (32'd1 << SnapCommandExport));
+          how = "both command bits";
+        end
+      endcase
+      model.set_error(error_bit);
+      check($sformatf("%s, %s", what, how));
+    endtask
+
+    // Enable writes with the window idle and nothing held
+    task automatic case_enable_idle();
+      int idle = chp_random::range(3_000, 8_000);
+      clear_window("idle window");
+      for (int n = 1; n <= 3; n++) write_enable(enable_mix(), $sformatf("idle window, enable write %0d", n));
+      env.cycles(idle);
+      check($sformatf("idle window after %0d cycles", idle));
+      clear_irq("idle window");
+      write_enable(3'b000, "idle window, enables off");
+    endtask
+
+    // Enable writes while every event and error is held
+    task automatic case_enable_held();
+      int idle = chp_random::range(3_000, 8_000);
+      clear_window("held bits");
+      write_enable(3'b000, "held bits, enables off");
+      capture("held bits, capture");
+      export_range(0, "held bits, export");
+      refuse(SnapErrorBusy, "held bits, busy");
+      refuse(SnapErrorRange, "held bits, range");
+      export_range(1, "held bits, export error");
+      write_enable(3'b111, "held bits, every enable");
+      for (int n = 1; n <= 2; n++) write_enable(enable_mix(), $sformatf("held bits, enable write %0d", n));
+      env.cycles(idle);
+      check($sformatf("held bits after %0d idle cycles", idle));
+      clear_irq("held bits");
+    endtask
+
+    task automatic case_capture_done();
+      clear_window("capture done");
+      write_enable(enable_mix(SnapEventCaptureDone, 1), "capture done, enabled");
+      capture("capture done, enabled");
+      acknowledge("capture done, enabled");
+      write_enable(enable_mix(SnapEventCaptureDone, 0), "capture done, disabled");
+      clear_events(1 << SnapEventCaptureDone);
+      capture("capture done, disabled");
+      write_enable(enable_mix(SnapEventCaptureDone, 1), "capture done, enabled while held");
+      capture("capture done, event still held");
+      clear_events(1 << SnapEventCaptureDone);
+      capture("capture done, event cleared");
+      acknowledge("capture done, event cleared");
+    endtask
+
+    task automatic case_export_done();
+      clear_window("export done");
+      write_enable(enable_mix(SnapEventCaptureDone, 0), "export done, capture to export");
+      capture("export done, capture to export");
+      write_enable(enable_mix(SnapEventExportDone, 1), "export done, enabled");
+      export_range(0, "export done, enabled");
+      acknowledge("export done, enabled");
+      write_enable(enable_mix(SnapEventExportDone, 0), "export done, disabled");
+      clear_events(1 << SnapEventExportDone);
+      export_range(0, "export done, disabled");
+      write_enable(enable_mix(SnapEventExportDone, 1), "export done, enabled while held");
+      export_range(0, "export done, event still held");
+      clear_events(1 << SnapEventExportDone);
+      export_range(0, "export done, event cleared");
+      acknowledge("export done, event cleared");
+    endtask
+
+    // Refused commands: a new error bit raises the cause, a held one does not
+    task automatic case_refused();
+      int first = chp_random::chance(50) ? SnapErrorBusy : SnapErrorRange;
+      int second = first == SnapErrorBusy ? SnapErrorRange : SnapErrorBusy;
+      clear_window("refused");
+      write_enable(enable_mix(SnapIrqErrorBit, 1), "refused, enabled");
+      refuse(first, "refused, enabled");
+      acknowledge("refused, enabled");
+      refuse(first, "refused, error still held");
+      refuse(second, "refused, other error bit");
+      acknowledge("refused, other error bit");
+      clear_errors();
+      write_enable(enable_mix(SnapIrqErrorBit, 0), "refused, disabled");
+      refuse(chp_random::chance(50) ? SnapErrorBusy : SnapErrorRange, "refused, disabled");
+      acknowledge("refused, disabled");
+      clear_errors();
+      write_enable(enable_mix(SnapIrqErrorBit, 1), "refused, errors cleared");
+      refuse(chp_random::chance(50) ? SnapErrorBusy : SnapErrorRange, "refused, errors cleared");
+      acknowledge("refused, errors cleared");
+    endtask
+
+    // An error response ends the export with SnapErrorExport alone, and a capture is accepted after it
+    task automatic case_export_error();
+      clear_window("export error");
+      write_enable(enable_mix(SnapEventCaptureDone, 0), "export error, capture to export");
+      capture("export error, capture to export");
+      write_enable(enable_mix(SnapIrqErrorBit, 1), "export error, enabled");
+      export_range(1, "export error, enabled");
+      acknowledge("export error, enabled");
+      clear_errors();
+      write_enable(enable_mix(SnapIrqErrorBit, 0), "export error, disabled");
+      export_range(1, "export error, disabled");
+      acknowledge("export error, disabled");
+      clear_events('1);
+      write_enable(enable_mix(SnapEventCaptureDone, 1), "export error, capture after it");
+      capture("export error, capture after it");
+      acknowledge("export error, capture after it");
+    endtask
+
+    // Snapshot soft reset in mid-capture: no interrupt follows, the enables read back as reset, and
+    // the window captures again
+    task automatic case_soft_reset();
+      int length = chp_random::range(1_500, 2_000);
+      int cut_after = chp_random::range(1_000, 8 * length - 4_000);
+      int held = chp_random::range(1, 20);
+      logic [31:0] value;
+      logic [1:0] response;
+      clear_window("soft reset");
+      write_enable(enable_mix(SnapEventCaptureDone, 1), "soft reset, enabled");
+      start_capture(length);
+      env.cycles(cut_after);
+      env.host.read_ok(address(SnapStatus), value);
+      if (value[SnapStatusOwnerLsb+:2] != 2'(SnapOwnerCapture))
+        chp_report::error(name, $sformatf("soft reset: SnapStatus 0x%08h, the capture should still run", value));
+      env.host.write_ok(RegControl, 32'd1 << ControlResetSnapshot);
+      chp_report::info(name, $sformatf("soft reset set %0d cycles into a capture of %0d samples", cut_after, length));
+      env.host.read(address(SnapStatus), value, response);
+      if (response != 2'b10)
+        chp_report::error(name, $sformatf("soft reset: SnapStatus read answered %0d while set, expected SLVERR",
+                                          response));
+      env.cycles(held);
+      env.host.write_ok(RegControl, 32'd0);
+
+      // Read in the first cycle after the soft reset ends
+      env.host.read(address(SnapIrqEnable), value, response, 1);
+      if (response != 2'b00 || value != 32'd0)
+        chp_report::error(name, $sformatf("soft reset: SnapIrqEnable 0x%08h resp %0d, expected 0 OKAY", value,
+                                          response));
+      model.enable = '0;
+      capture_length = 0;
+      env.host.read_ok(address(SnapStatus), value);
+      if (value[SnapStatusOwnerLsb+:2] != 2'(SnapOwnerFree) || value[SnapStatusValidBit])
+        chp_report::error(name, $sformatf("soft reset: SnapStatus 0x%08h, expected free without a valid capture",
+                                          value));
+      env.host.read_ok(address(SnapCaptureLength), value);
+      if (value != SnapFullSamples)
+        chp_report::error(name, $sformatf("soft reset: SnapCaptureLength %0d, expected %0d", value, SnapFullSamples));
+      check("soft reset cleared");
+
+      // Enable everything and wait past the end of the cut capture
+      write_enable(3'b111, "soft reset, every enable after it");
+      env.cycles(8 * length - cut_after + 2_000);
+      check("soft reset, past the end of the cut capture");
+      capture("soft reset, capture after it");
+      acknowledge("soft reset, capture after it");
+    endtask
+  endclass
+
+  // Interrupt cause of the snapshot window at the host port and the irq pin, with only IrqSnapshot enabled
+  task automatic test_snapshot_irq(chp_env env);
+    string name = "snapshot_irq";
+    snapshot_irq_bench bench = new(env, name);
+    traffic_options traffic = new();
+    string cases[$] = '{"enable_idle", "enable_held", "capture_done", "export_done", "refused", "export_error",
+                        "soft_reset"};
+    logic [31:0] value;
+
+    // Shuffle the cases
+    for (int n = cases.size() - 1; n > 0; n--) begin
+      int other = chp_random::range(0, n);
+      string held = cases[n];
+      cases[n] = cases[other];
+      cases[other] = held;
+    end
+    if (traffic.ready_percent < 0) traffic.ready_percent = chp_random::range(20, 80);
+    traffic.apply(env);
+    chp_report::info(name, $sformatf("write channel ready in %0d %% of cycles, cases in the order %p",
+                                     traffic.ready_percent, cases));
+
+    // Mask every cause but the snapshot's
+    env.wait_init_done();
+    env.host.write_ok(RegIrqEnable, 32'd1 << IrqSnapshot);
+    env.host.read_ok(RegIrqEnable, value);
+    if (value != 32'd1 << IrqSnapshot) chp_report::error(name, $sformatf("RegIrqEnable reads 0x%08h", value));
+    env.host.write_ok(RegIrqStatus, 32'hFFFF_FFFF);
+    bench.start_monitor();
+    bench.check("after reset");
+
+    foreach (cases[c]) begin
+      chp_report::info(name, $sformatf("case %s", cases[c]));
+      case (cases[c])
+        "enable_idle": bench.case_enable_idle();
+        "enable_held": bench.case_enable_held();
+        "capture_done": bench.case_capture_done();
+        "export_done": bench.case_export_done();
+        "refused": bench.case_refused();
+        "export_error": bench.case_export_error();
+        default: bench.case_soft_reset();
+      endcase
+    end
+    chp_report::info(name, $sformatf("%0d checks, %0d interrupts expected, %0d rising edges of irq", bench.checks,
+                                     bench.model.raised, bench.rises));
+  endtask
+
   task automatic run(chp_env env, string name, output bit found);
     found = 1;
     case (name)
       "corr_saturation": test_corr_saturation(env);
       "nh_phase_host": test_nh_phase_host(env);
       "export_records": test_export_records(env);
+      "snapshot_irq": test_snapshot_irq(env);
       default: found = 0;
     endcase
   endtask
