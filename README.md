@@ -125,8 +125,8 @@ unit testbenches, whose tests are short beside their builds. `tb_corr_dual` and 
 list because their tests cost more at `-O0` than the build saves. Both lists are kept by hand and do
 not follow the costs in `dv/test_seconds.txt`, which change when tests move. When ccache is
 installed, every build goes through it with the cache in `build/ccache`. The builds of `make test`
-came to 3,263 CPU seconds from an empty cache in the last `.ci/run`, against the 3,000 aimed at, and
-the mutant run to 891 after them (`doc/verification.rst`, Build and mutant cost). Pass `--exact` to select
+came to 2,785 CPU seconds from an empty cache in the last `.ci/run`, within the 3,000 aimed at, and
+the mutant run to 932 after them (`doc/verification.rst`, Build and mutant cost). Pass `--exact` to select
 tests by their whole name instead of a prefix.
 
 `make mutants` builds each mutant copy with the options of `make test`, so the cache already holds
@@ -144,19 +144,16 @@ prints their sum.
 The CI run (`make lint elab test coverage formal mutants`) is meant to finish in half an hour and
 to cost no more than 9,000 CPU seconds, so that it also fits 120 minutes on a machine with two cores.
 The last `.ci/run`, on a clean clone of this release with an empty HOME and an empty compiler
-cache, ran under `taskset -c 0-5` with the runner at six jobs on an 8-core 2.0 GHz machine that
-also ran a layout's detailed routing and, for most of the run, two regression tests at a time. It
-passed in 35 min 41 s of wall time with 11,211 CPU seconds (10,793 s user and 418 s system, from
-`time bash .ci/run`), over the 9,000 aimed at. Two tests run again alone on the same machine took
-29 CPU seconds against 51 in that run, so the load raised the cost of the tests, and the builds
-cost about the same alone. An earlier release's run on an idle machine cost 5,608 CPU seconds. This
-tree was not run on an idle machine or on two cores, so its cost there is not measured.
+cache, ran under `taskset -c 0-1` on an otherwise idle 8-core 2.0 GHz machine, so the runner and
+the mutant run took two jobs at a time. It passed in 89 min 14 s of wall time, inside the 120
+minutes, with 10,512 CPU seconds (10,111 s user and 401 s system, from `time bash .ci/run`), over
+the 9,000 aimed at.
 
 | Phase | CPU seconds | Measured with |
 | --- | --- | --- |
-| 29 testbench builds, with coverage, from an empty compiler cache | 3,263 | `make test` |
-| 231 tests, with coverage | 6,839 | `make test` |
-| 42 mutant rows, after the builds of `make test` | 891 | `make mutants` |
+| 29 testbench builds, with coverage, from an empty compiler cache | 2,785 | `make test` |
+| 232 tests, with coverage | 6,581 | `make test` |
+| 43 mutant rows, after the builds of `make test` | 932 | `make mutants` |
 | Lint, elaboration, header check, coverage merge and five proofs | about 100, the rest of the total | `make lint elab coverage formal` |
 
 ## Measured results
@@ -198,7 +195,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | Viterbi steps per second, traceback depth 64 (48 channels at 50 bps need 2,400) | 2,400 | 478,596 (171 cycles a step) | `make test` (`fec_throughput48`) |
 | Correlator invariants at one slice (`chp_corr`, four channels) | proved | all three proved unbounded (four tasks) | `make formal` |
 | Snapshot memory with one owner at a time, freed by the owner's soft reset (`chp_snapshot`, 20 samples) | proved | proved unbounded; the whole target in 1 min 50 s on a loaded machine | `make formal` |
-| Mutants, one-line faults drawn across the units | every one killed, at most two waived | 42 rows: 39 killed, 2 waived as equivalent (rows 25 and 43) and 1 equivalent beyond the two waivers, listed as a known issue (row 49), in a full run on a clean clone of this tree | `make mutants` |
+| Mutants, one-line faults drawn across the units | every one killed, at most two waived | 43 rows (42 drawn, and row 51 in the snapshot's interrupt cause): 40 killed, 2 waived as equivalent (rows 25 and 43) and 1 equivalent beyond the two waivers, listed as a known issue (row 49), in a full run on a clean clone of this tree | `make mutants` |
 | RTL line and branch points hit, over `rtl/`, by the 17 testbenches that count line points (`doc/verification.rst`) | 90 % in every unit and in total | 97.5 % of lines and 97.1 % of branches in total, every unit at 92.0 % or more (`dma` branches lowest, `loop` lines 95.2 %) | `make coverage` |
 | Cover points of the test plan (`doc/verification.rst`) hit | every one of 18 | 18 of 18 | `make coverage` |
 | Standard cells of the FFT alone (`chp_acq_fft`), 32,768 points, in the flow's synthesis | 25,000 (its share of 60,000 for `chp_acq`) | 118,342 and 9,451 flops; 62,893 flattened with Yosys's default mapping, which gives about half the flow's cells (`doc/physical.rst`) | `make synth_unit UNIT=chp_acq`, `make fft_area` |
@@ -427,6 +424,13 @@ Known weaknesses:
   counter, and the cited L5 specification section for pair alignment was not read from the document.
 - The time base's PPS is checked only by its unit testbench, and the front end's tick timing in
   cycles is not checked at the top level.
+- No test checks the interrupt cause of the acquisition engine, the sequencer or the FEC unit. The
+  fault of mutant row 51 (a cause held high while any of its enables is set), applied on copies to
+  `chp_acq_csr.sv`, `chp_seq_csr.sv` and `chp_fec.sv`, survived `acq_refused`, `seq_registers` and
+  `fec_overflow`, and no other testbench reads those causes. The correlator array's test only checks
+  that an enabled stale write raises its cause, so a cause held high would pass there too (found by
+  reading, not run). At the top level only the register file's and the snapshot's causes are
+  compared with `irq` (`top_regs_access`, `top_snapshot_irq`).
 - The FLL discriminators are the arctangent forms of the cross and composite dot-product
   discriminators, and the lock detectors are smoothed variants of the standard ones (see
   `doc/tracking.rst`).
@@ -447,8 +451,9 @@ Known weaknesses:
   same epoch. No check reads a stale entry, because the new dump overwrites it first.
 - The retuning scoreboard compares generations as a signed 8-bit difference, so it would misjudge
   a free channel after 128 or more generations. No retuning test gets there.
-- The last `.ci/run` cost 11,211 CPU seconds on a shared 2.0 GHz machine, over the 9,000 aimed
-  at (see Using it). Its cost on an idle machine and its wall time on two cores were not measured.
+- The last `.ci/run` cost 10,512 CPU seconds on two cores of an idle 2.0 GHz machine, over the
+  9,000 aimed at. Its 89 min 14 s of wall time fits the 120 minutes but is three times the half
+  hour aimed at (see Using it).
 - In simulation, `dump_consumed_in_order` keeps the strict order only within the correlator
   document's drain bound, so a sink that keeps a dump waiting more than 29 cycles excuses the dumps
   it affects. The proofs keep the strict invariant.
