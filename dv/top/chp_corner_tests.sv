@@ -917,36 +917,36 @@ package chp_corner_tests;
       clear_irq("held bits");
     endtask
 
+    task automatic complete(int index, string what);
+      if (index == SnapEventCaptureDone) capture(what);
+      else export_range(0, what);
+    endtask
+
+    // Raise an event while enabled, never while disabled or still held, and again once cleared
+    task automatic check_event(int index, string label);
+      write_enable(enable_mix(index, 1), {label, ", enabled"});
+      complete(index, {label, ", enabled"});
+      acknowledge({label, ", enabled"});
+      write_enable(enable_mix(index, 0), {label, ", disabled"});
+      clear_events(1 << index);
+      complete(index, {label, ", disabled"});
+      write_enable(enable_mix(index, 1), {label, ", enabled while held"});
+      complete(index, {label, ", event still held"});
+      clear_events(1 << index);
+      complete(index, {label, ", event cleared"});
+      acknowledge({label, ", event cleared"});
+    endtask
+
     task automatic case_capture_done();
       clear_window("capture done");
-      write_enable(enable_mix(SnapEventCaptureDone, 1), "capture done, enabled");
-      capture("capture done, enabled");
-      acknowledge("capture done, enabled");
-      write_enable(enable_mix(SnapEventCaptureDone, 0), "capture done, disabled");
-      clear_events(1 << SnapEventCaptureDone);
-      capture("capture done, disabled");
-      write_enable(enable_mix(SnapEventCaptureDone, 1), "capture done, enabled while held");
-      capture("capture done, event still held");
-      clear_events(1 << SnapEventCaptureDone);
-      capture("capture done, event cleared");
-      acknowledge("capture done, event cleared");
+      check_event(SnapEventCaptureDone, "capture done");
     endtask
 
     task automatic case_export_done();
       clear_window("export done");
       write_enable(enable_mix(SnapEventCaptureDone, 0), "export done, capture to export");
       capture("export done, capture to export");
-      write_enable(enable_mix(SnapEventExportDone, 1), "export done, enabled");
-      export_range(0, "export done, enabled");
-      acknowledge("export done, enabled");
-      write_enable(enable_mix(SnapEventExportDone, 0), "export done, disabled");
-      clear_events(1 << SnapEventExportDone);
-      export_range(0, "export done, disabled");
-      write_enable(enable_mix(SnapEventExportDone, 1), "export done, enabled while held");
-      export_range(0, "export done, event still held");
-      clear_events(1 << SnapEventExportDone);
-      export_range(0, "export done, event cleared");
-      acknowledge("export done, event cleared");
+      check_event(SnapEventExportDone, "export done");
     endtask
 
     // Refused commands: a new error bit raises the cause, a held one does not
