@@ -1046,13 +1046,7 @@ package chp_corner_tests;
                         "soft_reset"};
     logic [31:0] value;
 
-    // Shuffle the cases
-    for (int n = cases.size() - 1; n > 0; n--) begin
-      int other = chp_random::range(0, n);
-      string held = cases[n];
-      cases[n] = cases[other];
-      cases[other] = held;
-    end
+    cases.shuffle();
     if (traffic.ready_percent < 0) traffic.ready_percent = chp_random::range(20, 80);
     traffic.apply(env);
     chp_report::info(name, $sformatf("write channel ready in %0d %% of cycles, cases in the order %p",
